@@ -1,0 +1,31 @@
+# OpenROAD flow settings for usp_top on IHP SG13G2 (make pnr; outside the per-landing CI).
+# Trimmed build, IHP SRAM macros behind usp_sram_sp (USP_SRAM_MACRO), slow and fast corners.
+export DESIGN_NAME        = usp_top
+export DESIGN_NICKNAME    = usp_top
+export PLATFORM           = ihp-sg13g2
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+export CORNERS            = slow fast
+export REPO_ROOT         ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+export VERILOG_FILES      = $(addprefix $(REPO_ROOT)/,$(shell grep '^rtl/' $(REPO_ROOT)/rtl/usp_trimmed.f))
+export VERILOG_INCLUDE_DIRS = $(REPO_ROOT)/rtl/include $(REPO_ROOT)/rtl/include/trimmed
+export VERILOG_DEFINES    = -DUSP_SRAM_MACRO
+export SDC_FILE           = $(REPO_ROOT)/flow/constraint.sdc
+export ADDITIONAL_LEFS    = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lef/RM_IHPSG13_1P_1024x16_c2_bm_bist.lef \
+                            $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lef/RM_IHPSG13_1P_512x64_c2_bm_bist.lef
+export ADDITIONAL_SLOW_LIBS = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lib/RM_IHPSG13_1P_1024x16_c2_bm_bist_slow_1p08V_125C.lib \
+                            $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lib/RM_IHPSG13_1P_512x64_c2_bm_bist_slow_1p08V_125C.lib
+export ADDITIONAL_FAST_LIBS = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lib/RM_IHPSG13_1P_1024x16_c2_bm_bist_fast_1p32V_m55C.lib \
+                            $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lib/RM_IHPSG13_1P_512x64_c2_bm_bist_fast_1p32V_m55C.lib
+export ADDITIONAL_TYP_LIBS = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lib/RM_IHPSG13_1P_1024x16_c2_bm_bist_typ_1p20V_25C.lib \
+                            $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lib/RM_IHPSG13_1P_512x64_c2_bm_bist_typ_1p20V_25C.lib
+export ADDITIONAL_GDS     = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/gds/RM_IHPSG13_1P_1024x16_c2_bm_bist.gds \
+                            $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/gds/RM_IHPSG13_1P_512x64_c2_bm_bist.gds
+# Five macros (2 x 237 x 336 um, 3 x 784 x 191 um) need about 0.61 mm2; the core leaves room
+# for about 30,000 cells and the ring 20 um inside the die.
+export DIE_AREA           = 0 0 1800 1300
+export CORE_AREA          = 40 40 1760 1260
+export MACRO_PLACE_HALO   = 20 20
+export PLACE_DENSITY      = 0.55
+export HOLD_SLACK_MARGIN  = 0.1
+export USE_FILL           = 1
