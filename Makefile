@@ -101,8 +101,8 @@ elab:
 	@for m in $(MASKS); do \
 	  echo "== yosys elaboration checks ($$m)"; \
 	  MASK=$$m PDK_ROOT=$(PDK_ROOT) $(YOSYS) -q -l $(BUILD)/elab/$$m.log -c flow/elab.tcl || exit 1; \
-	  grep -A3 "cells" $(BUILD)/elab/$$m.cells.txt | head -4; \
 	done
+	@$(PYTHON) flow/report_cells.py $(BUILD)/elab
 	@echo "elab: PASS"
 
 clean:

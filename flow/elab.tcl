@@ -5,13 +5,13 @@ yosys -import
 
 set mask $::env(MASK)
 set pdk  $::env(PDK_ROOT)
-set sram "$pdk/ihp-sg13g2/libs.ref/sg13g2_sram/verilog"
+set sram "$pdk/ihp-sg13g2/libs.ref/sg13g2_sram/lib"
 set out  "build/elab"
 
 # ---- 1: structural checks on the RTL as simulated
 read_slang -f rtl/usp_$mask.f --top usp_top
 hierarchy -check -top usp_top
-proc
+yosys proc
 flatten
 opt_clean
 check -assert
@@ -21,11 +21,33 @@ scc -expect 0
 design -reset
 
 # ---- 2: cell counts with the macros in place of the behavioral RAMs
-read_verilog -lib $sram/RM_IHPSG13_1P_1024x16_c2_bm_bist.v
-read_verilog -lib $sram/RM_IHPSG13_1P_512x64_c2_bm_bist.v
+# The macros' Liberty views give their port lists (black boxes).
+read_liberty -lib $sram/RM_IHPSG13_1P_1024x16_c2_bm_bist_typ_1p20V_25C.lib
+read_liberty -lib $sram/RM_IHPSG13_1P_512x64_c2_bm_bist_typ_1p20V_25C.lib
 read_slang -f rtl/usp_$mask.f --top usp_top -D USP_SRAM_MACRO
 hierarchy -check -top usp_top
-synth -top usp_top -flatten
+synth -top usp_top
 check -assert
 select -assert-none t:\$_DLATCH_* t:\$_SR_* t:\$dlatch
+# Flattened count: constants of absent links also trim the FU operand logic behind them.
+flatten
+opt -full
+opt_clean
 tee -o $out/$mask.cells.txt stat
+design -reset
+
+# ---- 3: the two crossbars alone, with this build's LINK_MASK
+set mask_text [read [open rtl/include/$mask/usp_link_mask.vh]]
+if {[string match "*{33{1'b1}}*" $mask_text]} {
+  set link_mask "33'h1ffffffff"
+} elseif {[regexp {33'h([0-9a-fA-F_]+)} $mask_text -> hex]} {
+  set link_mask "33'h$hex"
+} else {
+  error "elab: cannot parse USP_LINK_MASK in rtl/include/$mask/usp_link_mask.vh"
+}
+foreach xbar {usp_xbar_rd usp_xbar_wr} {
+  read_slang -I rtl/include rtl/$xbar.v --top $xbar -G LINK_MASK=$link_mask
+  synth -top $xbar
+  tee -o $out/$mask.$xbar.cells.txt stat
+  design -reset
+}
