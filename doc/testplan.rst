@@ -1,0 +1,185 @@
+==========================================
+ubiety-spectra: top-level test plan
+==========================================
+
+:Scope: ``usp_top`` end to end, both link masks, against the reference model's case files
+:Run: ``make top-tests`` (rules in ``tb/top/top.mk``, test list in ``tb/top/tests.txt``)
+
+.. contents::
+   :depth: 2
+
+1. Environment
+==============
+
+``tb_top`` (``tb/top/tb_top.sv``) instantiates ``usp_top`` and plain-module models, so that the
+same bench runs in Verilator 5.052 and Icarus 13. Every check compares the design with a model
+written from the specification or with the case files of ``model/usp_cases.py``; any mismatch
+calls ``$fatal``. A test passes only with exit 0 and its ``TEST PASSED: <test> checks=<n>`` line.
+
+=======================  ==================================================================
+component                role
+=======================  ==================================================================
+``usp_axi_mem``          AXI4 slave over a 64 K word array. First-beat latency and per-beat
+                         waits drawn from ``[+lat_min, +lat_max]`` and ``[+wait_min,
+                         +wait_max]`` (fixed when min = max), random ARREADY, AWREADY, WREADY
+                         (``+ready_pct``), random B latency, W accepted before or after AW.
+                         Errors injected per burst number: SLVERR, DECERR, EXOKAY, RID or BID
+                         not 0, RLAST early or missing. Places the last R beat of a chosen frame
+                         fetch at exactly T + 256 or T + 257. Checks the master side of section
+                         10: attributes, alignment, 4 KB, burst length, one outstanding burst
+                         per direction, VALID held and payload stable, WSTRB, WLAST, and that the
+                         loader reads the image in order, exactly once, without reading past it.
+``usp_sensor``           Fills slot ``cfg_in_base + c * stride`` with frame k of channel c and
+                         refills it only after the engine's fetch of it completed, so the k-th
+                         fetch of channel c sees frame k mod F; stride 0 (all slots alias) too.
+                         Checks that fetch n reads the slot of channel n mod C.
+``usp_tick_gen``         Ticks on a grid of periods in ``[L, L + +period_extra]``, widths 1 to
+                         ``+width_max``, with early ticks, extra edges and missing ticks.
+``usp_interval_mon``     Independent tick acceptance model (section 9): an edge while ready and
+                         outside T+1 .. T+L-1 is accepted and needs ``result_valid`` exactly at
+                         T + L; any other ``result_valid`` fails; an edge inside a frame must set
+                         ``status_overrun`` within 3 cycles, and the flag never rises without
+                         one. ``status_busy`` and ``status_ready`` high inside every frame.
+                         Prints interval min and max.
+``usp_scoreboard``       Result n is channel n mod C, frame (n div C) mod F. Judges its fetch
+                         (error beat, last beat after T + 256 or after the next accepted tick)
+                         and checks ``result_frame_bad``, ``result_channel``, ``result_sat``
+                         (flags.hex), sticky ``status_sat`` and ``status_wr_err``. Each result
+                         must be written exactly once, in order, to ``cfg_out_base + c * stride``
+                         with the expect.hex words, all zero when bad.
+``tb_top_sva.sv``        Verilator only: binds ``usp_axi_chk`` to the ``usp_top`` pins and
+                         ``usp_top_inv_chk`` to its unit wiring (section 4 below).
+watchdog                 ``+max_cycles`` (default 3,000,000) and a timeout on every wait.
+=======================  ==================================================================
+
+Each run writes ``build/top/<mask>/<test>.dump``: one ``S channel frame bad words..`` line per
+spectrum burst and one ``I n interval`` line per frame. ``top-cmp`` compares the trimmed and
+full dumps of every test whose case loads under both masks, and the Icarus dump of
+``dct_main`` with the Verilator one.
+
+2. Tests
+========
+
+==============  ===============  ===========================================================
+test            case             what it runs
+==============  ===============  ===========================================================
+dct_main        dct_main         8 channels, 72 frames, up to 16 cycles before the first beat
+                                 and 8 waits per beat, ready 50 %, period L .. L+40; image at
+                                 0x3F34 (loader bursts split at 4 KB); one tick during LOAD
+dct_main_s2     dct_main         24 frames, stride 0x1040, image at 0x7FF0, ready 80 %
+dct_minus1      dct_minus1       all-minus-one frames (X[0] = -32767), stride 0
+dct_one_ch      dct_one_ch       1 channel, zero-wait bus, period exactly L
+fir_main        fir_main         FIR, 56 frames, saturating frames: ``result_sat`` per frame
+                                 and sticky ``status_sat``
+dct_ticks       dct_main         period exactly L; ticks one cycle early (T+L-1), two early,
+                                 L/2 early, an extra edge at L/3 and 2 cycles after a tick,
+                                 two missing ticks: 6 dropped, overrun set and held, every
+                                 interval L, channel order unbroken
+dct_budget      dct_main         last beat of fetches 2 and 7 exactly at T + 256 (good), of
+                                 fetches 4 and 8 at T + 257 (bad, zero, on time; next good)
+dct_rd_err      dct_main         SLVERR, DECERR, EXOKAY, RID 1, RLAST early, RLAST missing on
+                                 single fetches and SLVERR on the last beat of the next one:
+                                 7 bad frames, all zero, neighbours good, schedule unchanged
+dct_wr_err      dct_main         SLVERR, DECERR and BID 1 on spectrum writes: wr_err sticky,
+                                 data and intervals unchanged
+dct_load_err    dct_main         SLVERR on a random loader burst, DECERR on the header burst:
+                                 LOAD_BUS index 0, no further loader burst or fetch, code held
+                                 after enable falls and cleared by the next rise; clean reload
+dct_reset       dct_main         reset asserted between edges in a loader burst, in a frame
+                                 fetch burst mid-frame, in a spectrum write burst mid-frame
+                                 (enable held high: IDLE re-enters CONFIG); all pins 0 during
+                                 reset; full restart bit-exact
+dct_enable      dct_main         enable falls mid-frame (frame finishes, spectrum written,
+                                 STOPPING to IDLE, overrun held), tick in IDLE ignored; re-rise
+                                 reloads, clears flags, frames restart at channel 0 frame 0;
+                                 fall in ARMED; fall during LOAD (abort, no fetch); re-run
+cfg_err         dct_main         cfg_channels 0, 9, 15; in_base + 0x20; out_base + 4; stride
+                                 0x50; prog_base + 2 and + 1: CFG index 0 within 20 cycles, no
+                                 bus read, ticks ignored, code held; then a good configuration
+bad_link_last   bad_link_last    trimmed: LINK at the last instruction; full: loads and runs
+bad_reg         bad_reg          REG at the model's index
+bad_unit        bad_unit         UNIT at the model's index
+bad_header      bad_header       HEADER, index 0
+bad_end         bad_end          END at the model's index
+==============  ===============  ===========================================================
+
+The bad-image tests check, twice (enable re-rise included): the code and index that case.txt
+gives for the mask under test, ``status_ready`` and ``status_busy`` low, no frame on ticks, no
+bus read after the error, and the code held after enable falls.
+
+3. Features and error cases
+===========================
+
+=========================================================  ===============================
+specification item                                          tests
+=========================================================  ===============================
+DCT bit-exact (section 11), L static and <= 600             dct_main, dct_main_s2, dct_one_ch
+DCT extreme input                                           dct_minus1
+FIR bit-exact with saturation flag (sections 4.6, 11)       fir_main
+round-robin channels, slots, stride 0 (section 10)          all frame tests, dct_minus1
+result_valid at exactly T+L, one cycle (section 9)          every test (interval monitor)
+tick at T+L accepted                                        dct_ticks, dct_one_ch, dct_enable
+overrun: drop, sticky, schedule unchanged                   dct_ticks, dct_enable
+missing ticks                                               dct_ticks
+ticks ignored outside ARMED/RUN                             dct_main (LOAD), dct_enable
+                                                            (IDLE), cfg_err and bad_* (ERROR)
+read budget edge, T+256 good, T+257 bad                     dct_budget
+fetch bus errors: RRESP, RID, RLAST                         dct_rd_err
+bad frame reads zero, result zero, next frame good          dct_budget, dct_rd_err
+spectrum write errors, sticky status_wr_err                 dct_wr_err
+loader: in-order bursts, 4 KB split, exact image            every loading test
+LOAD_BUS                                                    dct_load_err
+HEADER, REG, UNIT, LINK, END (section 8)                    bad_header, bad_reg, bad_unit,
+                                                            bad_link_last, bad_end
+CFG                                                         cfg_err
+error code held until the next enable rise                  dct_load_err, cfg_err, bad_*
+enable fall in RUN, ARMED, LOAD; re-rise reload             dct_enable
+sticky flags cleared on CONFIG                              dct_enable, dct_load_err
+reset mid-load, mid-frame, mid-burst; outputs 0 in reset    dct_reset (all tests: power-up)
+AXI master rules (section 10)                               every test (memory model; bound
+                                                            checker in Verilator)
+trimmed and full builds identical (section 4.9)             top-cmp on every common test
+=========================================================  ===============================
+
+4. Bound invariants (Verilator only)
+====================================
+
+``usp_top_inv_chk``: a frame beat never written into the input compute bank; a fetch starts
+into the fill bank; no ALU store into an output bank whose drain is active or queued; two enabled
+write ports never name one register; ``seq_pc_d`` below the image's N while valid; legal
+controller state; ``ctrl_seq_start`` to ``result_valid`` equal in every frame and equal to L - 1;
+``result_valid`` one cycle. ``usp_axi_chk`` covers the AXI handshakes of section 10.
+
+They run only in the Verilator build because Icarus 13 supports ``bind`` and concurrent
+assertions only in part; the Icarus build therefore leaves out ``tb_top_sva.sv`` (``USP_TB_SVA``
+undefined) and relies on the checks in the plain-module models, which both simulators run.
+With random power-up state, flops behind the reset synchronizer may see no reset edge and reset
+only at the first clock edge, so the bound checkers are switched on just after it.
+
+5. Cover points
+===============
+
+Each directed test fails unless its scenario really happened: a tick seen while loading
+(dct_main), 6 dropped and ticks - 6 accepted ticks (dct_ticks), 4 placed fetches and 2 bad
+frames (dct_budget), 7 bad frames (dct_rd_err), a B error seen and ``status_wr_err`` set
+(dct_wr_err), at least one spectrum before the mid-frame reset (dct_reset), at least one
+saturating FIR frame (fir_main), an overrun held in IDLE and cleared on re-enable (dct_enable),
+and zero bad frames with a clean bus (frame tests). The final summary line of each run gives the
+good, bad and saturated result counts, dropped and ignored ticks and the interval range.
+
+6. Checking the checks
+======================
+
+Each check was shown to fail on a scratch copy of the RTL with one deliberate fault: budget one
+cycle longer (dct_budget), overrun never set (dct_ticks), RLAST not checked (dct_rd_err), one
+spectrum bit flipped (dct_main), L one cycle longer (dct_main), write errors not sticky
+(dct_wr_err), 9 channels accepted (cfg_err), wrong channel slot (dct_main, dct_one_ch), a result
+pin not 0 in reset (dct_reset), error index off by one (bad_reg, bad_end); and with a wrong L and
+N given to the bound invariants (both fire).
+
+7. Not covered
+==============
+
+A late drain (a spectrum write still active when a later tick would give its bank to the ALU) and
+the third-request drop in ``usp_axi_wr`` are not provoked at the top: the specification leaves
+the written data open in that case.
