@@ -1,0 +1,733 @@
+// Unit test of usp_axi_rd (spec sections 6.8, 9 and 10) against an AXI slave model: loader
+// bursts of 1..16 beats with RREADY throttling, frame fetches into both banks with an input
+// bank model, faults (RRESP, RID, RLAST), fetch close, back-to-back fetches, reset mid-burst.
+module tb_axi_rd;
+  `include "usp_defs.vh"
+
+  localparam integer WATCHDOG_CYCLES = 2000000;
+  localparam integer PHASE_TIMEOUT = 4000;
+  localparam integer RLAST_NORMAL = 0;
+  localparam integer RLAST_EARLY = 1;
+  localparam integer RLAST_MISSING = 2;
+
+  logic        clk;
+  logic        rst_n;
+
+  logic [31:0] m_axi_araddr;
+  logic [ 7:0] m_axi_arlen;
+  logic [ 2:0] m_axi_arsize;
+  logic [ 1:0] m_axi_arburst;
+  logic [ 3:0] m_axi_arid;
+  logic        m_axi_arlock;
+  logic [ 3:0] m_axi_arcache;
+  logic [ 2:0] m_axi_arprot;
+  logic        m_axi_arvalid;
+  logic        m_axi_arready;
+  logic [31:0] m_axi_rdata;
+  logic [ 1:0] m_axi_rresp;
+  logic [ 3:0] m_axi_rid;
+  logic        m_axi_rlast;
+  logic        m_axi_rvalid;
+  logic        m_axi_rready;
+
+  logic        ldr_ar_req;
+  logic [31:0] ldr_ar_addr;
+  logic [ 3:0] ldr_ar_len;
+  logic        ldr_r_ready;
+  logic        axrd_ldr_ack;
+  logic        axrd_ldr_valid;
+  logic [31:0] axrd_ldr_data;
+  logic        axrd_ldr_err;
+  logic        axrd_ldr_last;
+  logic        ctrl_fetch_start;
+  logic [31:0] ctrl_fetch_addr;
+  logic        ctrl_fetch_bank;
+  logic        ctrl_fetch_close;
+  logic        axrd_fetch_done;
+  logic        axrd_fetch_err;
+  logic        axrd_ibank_wr_en;
+  logic        axrd_ibank_wr_bank;
+  logic [ 3:0] axrd_ibank_wr_beat;
+  logic [31:0] axrd_ibank_wr_data;
+  logic        axrd_idle;
+
+  int          beat_seq;
+  int          beat_index;
+  int          beat_len;
+  logic        beat_bad;
+
+  typedef struct {
+    logic [31:0] data;
+    logic        err;
+    logic        last;
+    longint      stamp;
+  } ldr_beat_t;
+
+  typedef struct {
+    logic        bank;
+    logic [3:0]  beat;
+    logic [31:0] data;
+    bit          optional;
+    longint      stamp;
+  } wr_beat_t;
+
+  int unsigned seed;
+  int unsigned check_count;
+  longint cycle;
+
+  // Testbench model state, written by the monitor only (plus the reset task).
+  bit phase_frame;  // 1: frame fetches, 0: loader bursts
+  ldr_beat_t exp_ldr[$];
+  wr_beat_t exp_wr[$];
+  int ar_hs_count;  // AR handshakes since reset (slave sequence numbers)
+  int fetch_of_seq[int];  // slave burst sequence -> fetch number
+  int frame_ar_count;  // frame ARs since reset
+  int fetch_count;  // fetch starts since reset
+  logic [31:0] fetch_addr[int];
+  logic fetch_bank[int];
+  bit fetch_closed;
+  int fetch_beats;
+  logic exp_done;
+  logic exp_err;
+  logic [15:0] ibank_model[2][USP_FRAME_LEN];
+  int ibank_writes;
+  int ldr_acks;
+  int ldr_valids;
+  int ldr_ars;
+  logic ldr_r_ready_prev;
+  int pending_prev;
+  int quiet_cycles;
+  bit req_pending;
+  int ldr_reqs;
+  logic ldr_req_prev;
+  bit closed_pre_ar[int];
+  bit verbose;
+  int bursts_done;
+  logic [31:0] req_addr_log[int];
+  logic [3:0] req_len_log[int];
+
+  usp_axi_rd u_dut (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .m_axi_araddr      (m_axi_araddr),
+      .m_axi_arlen       (m_axi_arlen),
+      .m_axi_arsize      (m_axi_arsize),
+      .m_axi_arburst     (m_axi_arburst),
+      .m_axi_arid        (m_axi_arid),
+      .m_axi_arlock      (m_axi_arlock),
+      .m_axi_arcache     (m_axi_arcache),
+      .m_axi_arprot      (m_axi_arprot),
+      .m_axi_arvalid     (m_axi_arvalid),
+      .m_axi_arready     (m_axi_arready),
+      .m_axi_rdata       (m_axi_rdata),
+      .m_axi_rresp       (m_axi_rresp),
+      .m_axi_rid         (m_axi_rid),
+      .m_axi_rlast       (m_axi_rlast),
+      .m_axi_rvalid      (m_axi_rvalid),
+      .m_axi_rready      (m_axi_rready),
+      .ldr_ar_req        (ldr_ar_req),
+      .ldr_ar_addr       (ldr_ar_addr),
+      .ldr_ar_len        (ldr_ar_len),
+      .ldr_r_ready       (ldr_r_ready),
+      .axrd_ldr_ack      (axrd_ldr_ack),
+      .axrd_ldr_valid    (axrd_ldr_valid),
+      .axrd_ldr_data     (axrd_ldr_data),
+      .axrd_ldr_err      (axrd_ldr_err),
+      .axrd_ldr_last     (axrd_ldr_last),
+      .ctrl_fetch_start  (ctrl_fetch_start),
+      .ctrl_fetch_addr   (ctrl_fetch_addr),
+      .ctrl_fetch_bank   (ctrl_fetch_bank),
+      .ctrl_fetch_close  (ctrl_fetch_close),
+      .axrd_fetch_done   (axrd_fetch_done),
+      .axrd_fetch_err    (axrd_fetch_err),
+      .axrd_ibank_wr_en  (axrd_ibank_wr_en),
+      .axrd_ibank_wr_bank(axrd_ibank_wr_bank),
+      .axrd_ibank_wr_beat(axrd_ibank_wr_beat),
+      .axrd_ibank_wr_data(axrd_ibank_wr_data),
+      .axrd_idle         (axrd_idle)
+  );
+
+  tb_axi_rd_slave u_slave (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .m_axi_araddr (m_axi_araddr),
+      .m_axi_arlen  (m_axi_arlen),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_rdata  (m_axi_rdata),
+      .m_axi_rresp  (m_axi_rresp),
+      .m_axi_rid    (m_axi_rid),
+      .m_axi_rlast  (m_axi_rlast),
+      .m_axi_rvalid (m_axi_rvalid),
+      .m_axi_rready (m_axi_rready),
+      .beat_seq     (beat_seq),
+      .beat_index   (beat_index),
+      .beat_len     (beat_len),
+      .beat_bad     (beat_bad)
+  );
+
+  bind usp_axi_rd usp_axi_chk u_axi_chk (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .m_axi_araddr (m_axi_araddr),
+      .m_axi_arlen  (m_axi_arlen),
+      .m_axi_arsize (m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst),
+      .m_axi_arid   (m_axi_arid),
+      .m_axi_arlock (m_axi_arlock),
+      .m_axi_arcache(m_axi_arcache),
+      .m_axi_arprot (m_axi_arprot),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_rdata  (m_axi_rdata),
+      .m_axi_rresp  (m_axi_rresp),
+      .m_axi_rid    (m_axi_rid),
+      .m_axi_rlast  (m_axi_rlast),
+      .m_axi_rvalid (m_axi_rvalid),
+      .m_axi_rready (m_axi_rready),
+      .m_axi_awaddr (32'd0),
+      .m_axi_awlen  (8'd0),
+      .m_axi_awsize (3'd2),
+      .m_axi_awburst(2'd1),
+      .m_axi_awid   (4'd0),
+      .m_axi_awlock (1'b0),
+      .m_axi_awcache(4'b0011),
+      .m_axi_awprot (3'd0),
+      .m_axi_awvalid(1'b0),
+      .m_axi_awready(1'b0),
+      .m_axi_wdata  (32'd0),
+      .m_axi_wstrb  (4'hF),
+      .m_axi_wlast  (1'b0),
+      .m_axi_wvalid (1'b0),
+      .m_axi_wready (1'b0),
+      .m_axi_bresp  (2'd0),
+      .m_axi_bid    (4'd0),
+      .m_axi_bvalid (1'b0),
+      .m_axi_bready (1'b0)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  always @(posedge clk) begin
+    if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: test hung");
+  end
+
+  task automatic clear_model;
+    exp_ldr.delete();
+    exp_wr.delete();
+    fetch_of_seq.delete();
+    fetch_addr.delete();
+    fetch_bank.delete();
+    closed_pre_ar.delete();
+    ar_hs_count    = 0;
+    bursts_done    = 0;
+    frame_ar_count = 0;
+    fetch_count    = 0;
+    fetch_closed   = 1'b1;
+    fetch_beats    = 0;
+    exp_done       = 1'b0;
+    exp_err        = 1'b0;
+    pending_prev   = 0;
+    quiet_cycles   = 0;
+    ldr_acks       = 0;
+    ldr_ars        = 0;
+    ldr_reqs       = 0;
+    req_addr_log.delete();
+    req_len_log.delete();
+  endtask
+
+  // ------------------------------------------------------------ monitor (pre-edge values)
+  always @(posedge clk) begin
+    bit        r_hs;
+    bit        live;
+    bit        pending;
+    bit        pending_now;
+    bit        maybe;
+    ldr_beat_t lb;
+    wr_beat_t  wb;
+    cycle = cycle + 1;
+    if (!rst_n) begin
+      clear_model();
+    end else begin
+      r_hs = m_axi_rvalid && m_axi_rready;
+      if (verbose)
+        $display(
+            "%0d ph %0d reqs %0d/%0d f %0d/%0d ar %b/%b %h r %b/%b seq %0d beat %0d/%0d bad %b st %b cl %b done %b err %b idle %b wr %b",
+            cycle,
+            phase_frame,
+            ldr_ars,
+            ldr_reqs,
+            frame_ar_count,
+            fetch_count,
+            m_axi_arvalid,
+            m_axi_arready,
+            m_axi_araddr,
+            m_axi_rvalid,
+            m_axi_rready,
+            beat_seq,
+            beat_index,
+            beat_len,
+            beat_bad,
+            ctrl_fetch_start,
+            ctrl_fetch_close,
+            axrd_fetch_done,
+            axrd_fetch_err,
+            axrd_idle,
+            axrd_ibank_wr_en
+        );
+      // Requests and bursts open before this edge.
+      // A request raised in this very cycle is not yet visible to axrd_idle.
+      pending_now = (req_pending && ldr_req_prev) || (ldr_ars < ldr_reqs - int'(ldr_ar_req && !ldr_req_prev)) ||
+          (frame_ar_count < fetch_count - int'(ctrl_fetch_start)) || (ar_hs_count > bursts_done);
+      if (r_hs && beat_index == beat_len) bursts_done++;
+
+      // Fetch flops, cycle-exact against the model of 6.8.
+      if (axrd_fetch_done !== exp_done || axrd_fetch_err !== exp_err)
+        $fatal(
+            1,
+            "cycle %0d: fetch done/err %b/%b expected %b/%b",
+            cycle,
+            axrd_fetch_done,
+            axrd_fetch_err,
+            exp_done,
+            exp_err
+        );
+      check_count++;
+
+      // AR handshake: payload against the request it serves.
+      if (m_axi_arvalid && m_axi_arready) begin
+        if (phase_frame) begin
+          // A fetch judged before its AR went out may be dropped without a burst.
+          while (frame_ar_count < fetch_count - 1 && closed_pre_ar.exists(
+              frame_ar_count
+          ) && m_axi_araddr !== fetch_addr[frame_ar_count])
+          frame_ar_count++;
+          if (frame_ar_count >= fetch_count)
+            $fatal(1, "cycle %0d: frame AR without a fetch start", cycle);
+          if (m_axi_araddr !== fetch_addr[frame_ar_count] || m_axi_arlen !== 8'd15)
+            $fatal(
+                1,
+                "cycle %0d: fetch AR addr %h len %0d expected %h len 15",
+                cycle,
+                m_axi_araddr,
+                m_axi_arlen,
+                fetch_addr[frame_ar_count]
+            );
+          fetch_of_seq[ar_hs_count] = frame_ar_count;
+          frame_ar_count++;
+        end else begin
+          if (ldr_ars >= ldr_reqs || m_axi_araddr !== req_addr_log[ldr_ars] ||
+              m_axi_arlen !== {4'd0, req_len_log[ldr_ars]})
+            $fatal(
+                1,
+                "cycle %0d: loader AR addr %h len %0d expected %h len %0d",
+                cycle,
+                m_axi_araddr,
+                m_axi_arlen,
+                req_addr_log[ldr_ars],
+                req_len_log[ldr_ars]
+            );
+          ldr_ars++;
+        end
+        ar_hs_count++;
+        check_count++;
+      end
+
+      // R handshake: what the master must pass on.
+      if (r_hs) begin
+        if (phase_frame) begin
+          live = fetch_of_seq.exists(beat_seq) && fetch_of_seq[beat_seq] == fetch_count - 1 &&
+              !fetch_closed && !ctrl_fetch_close && !ctrl_fetch_start;
+          if (live) begin
+            wb.bank = fetch_bank[fetch_count-1];
+            wb.beat = 4'(beat_index);
+            wb.data = m_axi_rdata;
+            wb.optional = beat_bad;
+            wb.stamp = cycle;
+            exp_wr.push_back(wb);
+            fetch_beats++;
+            if (beat_bad) exp_err = 1'b1;
+            if (fetch_beats == USP_BEATS) exp_done = 1'b1;
+          end
+        end else begin
+          lb.data  = m_axi_rdata;
+          lb.err   = beat_bad;
+          lb.last  = (beat_index == beat_len);
+          lb.stamp = cycle;
+          exp_ldr.push_back(lb);
+          if (!ldr_r_ready && !ldr_r_ready_prev)
+            $fatal(1, "cycle %0d: loader beat accepted with ldr_r_ready low", cycle);
+        end
+      end
+      if (phase_frame && m_axi_rvalid && !m_axi_rready)
+        $fatal(1, "cycle %0d: RREADY low during a frame fetch", cycle);
+
+      if (ctrl_fetch_start) begin
+        exp_done     = 1'b0;
+        exp_err      = 1'b0;
+        fetch_closed = 1'b0;
+        fetch_beats  = 0;
+      end
+      if (ctrl_fetch_close) begin
+        fetch_closed = 1'b1;
+        if (frame_ar_count < fetch_count) closed_pre_ar[fetch_count-1] = 1'b1;
+      end
+
+      // Loader beats, in order, at most one cycle after their handshake.
+      if (axrd_ldr_valid) begin
+        if (exp_ldr.size() == 0)
+          $fatal(1, "cycle %0d: axrd_ldr_valid without a loader beat", cycle);
+        lb = exp_ldr.pop_front();
+        if (axrd_ldr_data !== lb.data || axrd_ldr_err !== lb.err || axrd_ldr_last !== lb.last)
+          $fatal(
+              1,
+              "cycle %0d: loader beat data %h err %b last %b expected %h %b %b",
+              cycle,
+              axrd_ldr_data,
+              axrd_ldr_err,
+              axrd_ldr_last,
+              lb.data,
+              lb.err,
+              lb.last
+          );
+        ldr_valids++;
+        check_count++;
+      end
+      if (exp_ldr.size() > 0 && exp_ldr[0].stamp < cycle - 1)
+        $fatal(1, "cycle %0d: loader beat of cycle %0d never passed on", cycle, exp_ldr[0].stamp);
+      if (axrd_ldr_ack) begin
+        if (!ldr_ar_req) $fatal(1, "cycle %0d: axrd_ldr_ack without a request", cycle);
+        ldr_acks++;
+      end
+
+      // Input bank writes, in order; error beats may or may not be written.
+      if (axrd_ibank_wr_en) begin
+        while (exp_wr.size() > 0 && exp_wr[0].optional && exp_wr[0].beat != axrd_ibank_wr_beat)
+        void'(exp_wr.pop_front());
+        if (exp_wr.size() == 0)
+          $fatal(
+              1,
+              "cycle %0d: ibank write bank %0d beat %0d without a live fetch beat",
+              cycle,
+              axrd_ibank_wr_bank,
+              axrd_ibank_wr_beat
+          );
+        wb = exp_wr.pop_front();
+        if (axrd_ibank_wr_bank !== wb.bank || axrd_ibank_wr_beat !== wb.beat ||
+            axrd_ibank_wr_data !== wb.data)
+          $fatal(
+              1,
+              "cycle %0d: ibank write bank %0d beat %0d data %h expected %0d %0d %h",
+              cycle,
+              axrd_ibank_wr_bank,
+              axrd_ibank_wr_beat,
+              axrd_ibank_wr_data,
+              wb.bank,
+              wb.beat,
+              wb.data
+          );
+        ibank_model[wb.bank][2*wb.beat]   = wb.data[15:0];
+        ibank_model[wb.bank][2*wb.beat+1] = wb.data[31:16];
+        ibank_writes++;
+        check_count++;
+      end
+      while (exp_wr.size() > 0 && exp_wr[0].stamp < cycle - 1) begin
+        if (!exp_wr[0].optional)
+          $fatal(1, "cycle %0d: fetch beat of cycle %0d never written", cycle, exp_wr[0].stamp);
+        void'(exp_wr.pop_front());
+      end
+
+      // axrd_idle: low while anything is pending, high after two quiet cycles.
+      pending = pending_now;
+      maybe   = (frame_ar_count < fetch_count) && closed_pre_ar.exists(fetch_count - 1);
+      if (pending && pending_prev && !maybe && axrd_idle !== 1'b0)
+        $fatal(1, "cycle %0d: axrd_idle high with a request or burst pending", cycle);
+      if (!pending && !maybe && !(ctrl_fetch_start || (ldr_ar_req && !ldr_req_prev)) &&
+          quiet_cycles >= 2 && axrd_idle !== 1'b1)
+        $fatal(1, "cycle %0d: axrd_idle low with nothing pending", cycle);
+      quiet_cycles = pending ? 0 : quiet_cycles + 1;
+      pending_prev = pending && !maybe;
+      check_count++;
+    end
+    ldr_r_ready_prev = ldr_r_ready;
+    ldr_req_prev = ldr_ar_req;
+  end
+
+  // ------------------------------------------------------------ stimulus tasks
+  task automatic step;
+    @(posedge clk);
+    #1;
+  endtask
+
+  task automatic drive_idle;
+    ldr_ar_req       = 1'b0;
+    ldr_ar_addr      = $urandom;
+    ldr_ar_len       = 4'($urandom);
+    ldr_r_ready      = 1'b1;
+    ctrl_fetch_start = 1'b0;
+    ctrl_fetch_addr  = $urandom;
+    ctrl_fetch_bank  = 1'($urandom);
+    ctrl_fetch_close = 1'b0;
+    req_pending      = 1'b0;
+  endtask
+
+  task automatic wait_idle(input string what);
+    int waited;
+    waited = 0;
+    while (!(axrd_idle === 1'b1 && u_slave.burst_queue.size() == 0 && !m_axi_arvalid)) begin
+      step();
+      waited++;
+      if (waited > PHASE_TIMEOUT) $fatal(1, "%s: axrd_idle never rose", what);
+    end
+    repeat (3) step();
+  endtask
+
+  // One loader burst: request, acknowledge, all beats passed on with random throttling.
+  task automatic loader_burst(input logic [31:0] addr, input int beats, input int throttle_pct);
+    int waited;
+    int target;
+    target = ldr_valids + beats;
+    ldr_ar_req = 1'b1;
+    ldr_ar_addr = addr;
+    ldr_ar_len = 4'(beats - 1);
+    req_pending = 1'b1;
+    req_addr_log[ldr_reqs] = addr;
+    req_len_log[ldr_reqs] = 4'(beats - 1);
+    ldr_reqs++;
+    waited = 0;
+    forever begin
+      ldr_r_ready = ($urandom % 100) >= throttle_pct;
+      @(posedge clk);
+      if (axrd_ldr_ack === 1'b1) break;
+      #1;
+      waited++;
+      if (waited > PHASE_TIMEOUT) $fatal(1, "loader request never acknowledged");
+    end
+    #1;
+    ldr_ar_req = 1'b0;
+    ldr_ar_addr = $urandom;
+    ldr_ar_len = 4'($urandom);
+    req_pending = 1'b0;
+    waited = 0;
+    while (ldr_valids < target) begin
+      ldr_r_ready = ($urandom % 100) >= throttle_pct;
+      step();
+      waited++;
+      if (waited > PHASE_TIMEOUT) $fatal(1, "loader burst of %0d beats never completed", beats);
+    end
+    ldr_r_ready = 1'b1;
+  endtask
+
+  function automatic logic [31:0] loader_addr(input int beats);
+    logic [31:0] addr;
+    addr = {$urandom} & 32'hFFFF_FFFC;
+    // Keep inside a 4 KB page, sometimes ending exactly on the boundary.
+    if ($urandom % 4 == 0) addr[11:0] = 12'(4096 - 4 * beats);
+    else if ({20'd0, addr[11:0]} + 32'(4 * beats) > 32'd4096) addr[11:0] = 12'(4096 - 4 * beats);
+    return addr;
+  endfunction
+
+  task automatic fetch_start(input logic [31:0] addr, input logic bank);
+    ctrl_fetch_start = 1'b1;
+    ctrl_fetch_addr = addr;
+    ctrl_fetch_bank = bank;
+    fetch_addr[fetch_count] = addr;
+    fetch_bank[fetch_count] = bank;
+    fetch_count++;
+    step();
+    ctrl_fetch_start = 1'b0;
+    ctrl_fetch_addr  = $urandom;
+    ctrl_fetch_bank  = 1'($urandom);
+  endtask
+
+  task automatic fetch_close;
+    ctrl_fetch_close = 1'b1;
+    step();
+    ctrl_fetch_close = 1'b0;
+  endtask
+
+  function automatic logic [31:0] frame_addr();
+    return {$urandom} & 32'hFFFF_FFC0;
+  endfunction
+
+  // A complete fetch: every beat lands in the bank model and matches the slave's memory.
+  task automatic fetch_full(input logic bank);
+    logic [31:0] addr;
+    logic [31:0] word;
+    int          waited;
+    addr = frame_addr();
+    fetch_start(addr, bank);
+    waited = 0;
+    while (axrd_fetch_done !== 1'b1) begin
+      step();
+      waited++;
+      if (waited > PHASE_TIMEOUT) $fatal(1, "fetch never done");
+    end
+    repeat (2) step();
+    if (axrd_fetch_err !== 1'b0) $fatal(1, "clean fetch flagged an error");
+    for (int beat = 0; beat < USP_BEATS; beat++) begin
+      word = u_slave.read_word(addr + 32'(4 * beat));
+      if ({ibank_model[bank][2*beat+1], ibank_model[bank][2*beat]} !== word)
+        $fatal(
+            1,
+            "fetch into bank %0d: beat %0d holds %h expected %h",
+            bank,
+            beat,
+            {
+              ibank_model[bank][2*beat+1], ibank_model[bank][2*beat]
+            },
+            word
+        );
+      check_count++;
+    end
+    fetch_close();
+  endtask
+
+  task automatic do_reset(input int cycles);
+    rst_n = 1'b0;
+    drive_idle();
+    repeat (cycles) step();
+    #2;
+    rst_n = 1'b1;
+    step();
+  endtask
+
+  task automatic set_timing(input int arready_pct, input int lat_max, input int wait_max);
+    u_slave.arready_pct   = arready_pct;
+    u_slave.first_lat_min = 0;
+    u_slave.first_lat_max = lat_max;
+    u_slave.wait_max      = wait_max;
+  endtask
+
+  // ------------------------------------------------------------ test sequence
+  initial begin
+    int beats;
+    int kind;
+    int delay;
+    int fault_beat;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    check_count = 0;
+    verbose = $test$plusargs("verbose");
+    cycle = 0;
+    ldr_acks = 0;
+    ldr_valids = 0;
+    ldr_ars = 0;
+    ldr_reqs = 0;
+    ibank_writes = 0;
+    ldr_r_ready_prev = 1'b1;
+    phase_frame = 1'b0;
+    u_slave.data_salt = $urandom;
+    rst_n = 1'b1;
+    drive_idle();
+    #1 rst_n = 1'b0;
+    repeat (3) step();
+    rst_n = 1'b1;
+    step();
+    if (axrd_fetch_done !== 1'b0 || axrd_fetch_err !== 1'b0 || m_axi_arvalid !== 1'b0)
+      $fatal(1, "outputs not cleared by reset");
+
+    // ---------------- loader bursts: directed lengths, then random with throttling
+    set_timing(100, 0, 0);
+    for (beats = 1; beats <= USP_BURST_MAX; beats++) loader_burst(loader_addr(beats), beats, 0);
+    set_timing(50, 16, 8);
+    for (beats = 1; beats <= USP_BURST_MAX; beats++) loader_burst(loader_addr(beats), beats, 50);
+    for (int iteration = 0; iteration < 300; iteration++) begin
+      set_timing(10 + $urandom % 91, $urandom % 20, $urandom % 10);
+      beats = 1 + $urandom % USP_BURST_MAX;
+      kind = $urandom % 8;
+      fault_beat = $urandom % beats;
+      case (kind)
+        0: u_slave.inject(fault_beat, USP_AXI_RESP_SLVERR, -1, RLAST_NORMAL, 0);
+        1: u_slave.inject(fault_beat, USP_AXI_RESP_DECERR, -1, RLAST_NORMAL, 0);
+        2: u_slave.inject(fault_beat, USP_AXI_RESP_EXOKAY, -1, RLAST_NORMAL, 0);
+        3: u_slave.inject(-1, USP_AXI_RESP_OKAY, fault_beat, RLAST_NORMAL, 0);
+        4:
+        if (beats > 1)
+          u_slave.inject(-1, USP_AXI_RESP_OKAY, -1, RLAST_EARLY, $urandom % (beats - 1));
+        5: u_slave.inject(-1, USP_AXI_RESP_OKAY, -1, RLAST_MISSING, 0);
+        default: ;
+      endcase
+      loader_burst(loader_addr(beats), beats, (iteration % 3 == 0) ? 0 : $urandom % 90);
+      if ($urandom % 4 == 0) repeat ($urandom % 5) step();
+    end
+    wait_idle("loader phase");
+    if (ldr_acks != ldr_ars || ldr_acks == 0)
+      $fatal(1, "%0d acknowledges for %0d loader bursts", ldr_acks, ldr_ars);
+
+    // Reset in the middle of a loader burst.
+    set_timing(100, 4, 4);
+    ldr_ar_req = 1'b1;
+    ldr_ar_addr = loader_addr(16);
+    ldr_ar_len = 4'd15;
+    req_pending = 1'b1;
+    req_addr_log[ldr_reqs] = ldr_ar_addr;
+    req_len_log[ldr_reqs] = 4'd15;
+    ldr_reqs++;
+    repeat (8 + $urandom % 8) step();
+    do_reset(2);
+    if (m_axi_arvalid !== 1'b0 || axrd_ldr_valid !== 1'b0) $fatal(1, "busy after reset");
+    wait_idle("after loader reset");
+    loader_burst(loader_addr(7), 7, 30);
+    wait_idle("loader after reset");
+
+    // ---------------- frame fetches
+    phase_frame = 1'b1;
+    set_timing(100, 0, 0);
+    fetch_full(1'b0);
+    fetch_full(1'b1);
+    set_timing(30, 16, 8);
+    fetch_full(1'b1);
+    fetch_full(1'b0);
+    for (int iteration = 0; iteration < 200; iteration++) begin
+      set_timing(10 + $urandom % 91, $urandom % 20, $urandom % 10);
+      kind = $urandom % 10;
+      fault_beat = $urandom % USP_BEATS;
+      case (kind)
+        0: u_slave.inject(fault_beat, USP_AXI_RESP_SLVERR, -1, RLAST_NORMAL, 0);
+        1: u_slave.inject(fault_beat, USP_AXI_RESP_DECERR, -1, RLAST_NORMAL, 0);
+        2: u_slave.inject(-1, USP_AXI_RESP_OKAY, fault_beat, RLAST_NORMAL, 0);
+        3: u_slave.inject(-1, USP_AXI_RESP_OKAY, -1, RLAST_EARLY, $urandom % (USP_BEATS - 1));
+        4: u_slave.inject(-1, USP_AXI_RESP_OKAY, -1, RLAST_MISSING, 0);
+        default: ;
+      endcase
+      if (kind >= 5 && $urandom % 2 == 0) begin
+        fetch_full(1'($urandom));
+      end else begin
+        // Judged at a random point, maybe mid-burst; the next fetch may start at once
+        // while the old burst is still outstanding.
+        fetch_start(frame_addr(), 1'($urandom));
+        delay = $urandom % 120;
+        repeat (delay) step();
+        fetch_close();
+        if ($urandom % 2 == 0) begin
+          fetch_start(frame_addr(), 1'($urandom));
+          repeat ($urandom % 200) step();
+          fetch_close();
+        end
+        if ($urandom % 3 == 0) wait_idle("fetch phase");
+      end
+    end
+    wait_idle("fetch phase");
+
+    // Bad input: a close with no fetch running changes nothing.
+    fetch_close();
+    repeat (4) step();
+
+    // Reset in the middle of a fetch, then a clean fetch.
+    set_timing(60, 8, 4);
+    fetch_start(frame_addr(), 1'b1);
+    repeat (10 + $urandom % 30) step();
+    do_reset(1 + $urandom % 3);
+    wait_idle("after fetch reset");
+    fetch_full(1'b0);
+    fetch_full(1'b1);
+    wait_idle("end");
+
+    if (ibank_writes == 0 || check_count == 0) $fatal(1, "no checks ran");
+    $display("TEST PASSED: axi_rd checks=%0d", check_count);
+    $finish;
+  end
+
+endmodule

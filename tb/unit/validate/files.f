@@ -1,0 +1,3 @@
++incdir+rtl/include
+rtl/usp_validate.v
+tb/unit/validate/tb_validate.sv
