@@ -78,7 +78,8 @@ $(addprefix unit-,$(UNIT_TESTS)): unit-%:
 	         if $(call is_known,unit-$*); then echo "unit-$*: KNOWN FAIL"; exit 0; fi; exit 1; }
 	@for s in $(UNIT_SEEDS); do \
 	  log=$(BUILD)/unit/$*/seed$$s.log; \
-	  $(BUILD)/unit/$*/sim $(VL_RUN_FLAGS) +verilator+seed+$$s +seed=$$s > $$log 2>&1; rc=$$?; \
+	  $(BUILD)/unit/$*/sim $(VL_RUN_FLAGS) +verilator+seed+$$s +seed=$$s +vec_dir=$(BUILD)/vectors \
+	      > $$log 2>&1; rc=$$?; \
 	  if [ $$rc -ne 0 ] || ! grep -q "TEST PASSED" $$log; then \
 	    tail -30 $$log; echo "unit-$* seed $$s: FAIL (rc=$$rc)"; \
 	    if $(call is_known,unit-$*); then echo "unit-$*: KNOWN FAIL"; continue; fi; exit 1; fi; \
@@ -92,8 +93,11 @@ $(BUILD)/vectors/validate_%.txt: model/usp_image.py model/usp_isa.py rtl/include
 	$(PYTHON) model/usp_image.py vectors --mask-file rtl/include/$*/usp_link_mask.vh --seed 1 -o $@
 unit-validate: $(VECTORS)
 
-# top-tests: see tb/top/top.mk
+# top-tests: see tb/top/top.mk; coverage: tb/coverage.mk; formal: formal/formal.mk
 -include tb/top/top.mk
+-include tb/coverage.mk
+-include formal/formal.mk
+-include tests/mutants/mutants.mk
 
 # ------------------------------------------------------------------ elab
 elab:

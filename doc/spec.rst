@@ -247,8 +247,9 @@ Stage by stage, for the instruction in D:
   infinity; saturation to 0x7FFF / 0x8000). A capture that saturates raises ``mac_sat_q`` for
   one cycle (the cycle after E4).
 
-40 bits hold 512 products of full scale (512 x 2^30 = 2^39); the DCT accumulates 32, the FIR
-32 (16 non-zero). The DCT capture (shift 20) cannot saturate: |X| <= 32 x 2^30 / 2^20 = 2^15,
+40 bits hold 512 products of full scale (512 x 2^30 = 2^39): a run of 1,024 same-sign
+full-scale products wraps, by design, modulo 2^40. The DCT accumulates 32 products per output,
+the FIR 32 (16 non-zero). The DCT capture (shift 20) cannot saturate: |X| <= 32 x 2^30 / 2^20 = 2^15,
 reached only at -32768 for all-minus-one inputs against coefficient row 0, which is clipped to
 32767, so X[0] = -32767 exactly fits.
 
@@ -446,7 +447,7 @@ seq_ir_d           out  160     instruction in D; all zero when no valid instruc
 seq_pc_d           out  9       address of the instruction in D
 seq_valid_d        out  1       seq_ir_d holds a program instruction
 seq_end_d          out  1       the END instruction is in D
-seq_busy           out  1       from the start pulse through END in D
+seq_busy           out  1       from the cycle after the start pulse through END in D
 =================  ===  ======  ==========================================================
 
 A start pulse while busy never happens (the controller's checker asserts it).
@@ -753,13 +754,22 @@ flag.
 12. Programs and files
 ======================
 
+The shipped programs (``tests/cases/dct.prog``, ``tests/cases/fir.prog``) share one schedule:
+30 samples stay in r0..r29, r30 and r31 stream x[30] and x[31] and carry the results; a LOOP of
+16 iterations of a 32-instruction body feeds x[n] from read port 0 to both MACs, MAC0 building
+output 2j and MAC1 output 2j+1 from their own coefficient memories; the ALU stores the previous
+iteration's two results and reloads x[30], x[31]. The DCT captures with shift 20; the FIR uses
+a banded coefficient table (the coefficient of output n and input m is h[n-m] for 0 <= n-m <=
+15, else 0) and shift 15. Both execute 551 instructions: L = 559.
+
 Programs are hand-written instruction-field tables in ``tests/cases/*.prog``: ``#`` starts a
 comment; the first other line names the columns; each following line is one instruction. An
 absent column or ``-`` is 0. Columns: ``ra0..ra3`` (``r5`` or 5), ``m0a m0b m1a m1b alua
 alub`` (``NONE``, ``P0``..``P3`` or a number), ``w0src w0dst w1src w1dst w2src w2dst`` (``NONE
 MAC0 MAC1 ALU`` or a number), ``m0acc m0src m0ptr m0cap m0sh m0imm`` and the same with ``m1``
 (``HOLD START ADD SUB``, ``COEF B``, ``HOLD INC SET``), ``aluop aluam aluimm`` (op names of
-4.6, ``IMM PINC PSET``), ``seq cnt end`` (``NOP LOOP END``; ``cnt`` is the count 1..1,024).
+4.6, ``IMM PINC PSET``), ``seq cnt end`` (``NOP LOOP END``; ``cnt`` is the count 1..1,024) and
+``rsvd`` (the reserved bits, for bad tables only). Every row has one cell per column.
 Every field also takes a raw number, so that bad tables can be written. Coefficient tables are
 one signed decimal per line.
 
