@@ -91,8 +91,9 @@ the file list (``rtl/usp_trimmed.f``, ``rtl/usp_full.f``) through the include pa
 3. Pins of ``usp_top``
 ======================
 
-All inputs are synchronous to ``clk`` except ``rst_n``. Every output is a flop output or a
-constant; all are 0 in reset.
+All inputs are synchronous to ``clk`` except ``rst_n``. Every output is a flop output, a
+constant, or (``m_axi_rready`` only) an AND of flop outputs; no input reaches an output
+combinationally. All are 0 in reset.
 
 =======================  ===  =====  ===========================================================
 pin                      dir  width  meaning
@@ -516,7 +517,8 @@ axrd_idle           out  1       no request pending, no burst outstanding
 ``axrd_fetch_done`` and ``axrd_fetch_err`` clear at ``ctrl_fetch_start`` and are set at the end
 of the cycle of the beat that causes them. RREADY is high during frame fetches. A fetch start
 while a burst is still outstanding issues its AR after that burst's last beat; the old
-burst's beats are accepted and dropped. A burst ends on its expected beat count; RLAST missing
+burst's beats are accepted and dropped. A beat in the cycle of ``ctrl_fetch_close`` counts as
+late. A fetch closed before its AR was issued is cancelled (no AR). A burst ends on its expected beat count; RLAST missing
 there, or present earlier, is an error of that beat.
 
 6.9 ``usp_axi_wr``
@@ -540,7 +542,8 @@ axwr_idle           out  1       nothing active or queued, no response outstandi
 ==================  ===  ======  ========================================================
 
 One drain is active and one may be queued; a third request is dropped with ``axwr_err``. One
-burst of 16 beats per drain, WSTRB all ones; W may start with AW.
+burst of 16 beats per drain, WSTRB all ones; W never precedes AW (the first W beat
+follows AWVALID by at least one cycle).
 
 6.10 ``usp_loader #(LINK_MASK)`` and ``usp_validate #(LINK_MASK)``
 --------------------------------------------------------------------
@@ -695,7 +698,8 @@ zero and ``result_frame_bad`` is set. The judgment is taken at T+257 or at the n
 tick, whichever comes first (``ctrl_fetch_close``); later beats are accepted and dropped.
 256 cycles cover 16 cycles before the first beat, 16 beats each with up to 8 wait cycles (160)
 and random AR ready with room to spare. Frame 0 is fetched when the controller arms; its start
-cycle counts as its T.
+cycle (the first ARMED cycle) counts as its T, and a tick in that very cycle is accepted with
+its frame bad.
 
 Overrun. A tick edge in T+1 .. T+L-1 is dropped and sets ``status_overrun``; the schedule does
 not move. Ticks outside ARMED and RUN are ignored. The frame number and channel advance only on
