@@ -292,6 +292,7 @@ module usp_ctrl (
         ctrl_pf_off_q     <= 32'd0;
       end else if (ctrl_accept) begin
         ctrl_fetch_open_q <= 1'b1;
+        // the tick's own cycle T is budget cycle 0, so T+1 counts 1 (frame 0: start cycle 0)
         ctrl_budget_q     <= 9'd1;
         ctrl_fetch_addr   <= ctrl_in_base_q + ctrl_next_off;
         ctrl_fetch_bank   <= ctrl_ibank_sel;

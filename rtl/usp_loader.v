@@ -41,7 +41,8 @@ module usp_loader #(
   `include "usp_loader_states.vh"
 
   localparam [11:0] LDR_HDR_WORDS = USP_HEADER_WORDS[11:0];
-  localparam [10:0] LDR_PAGE_WORDS = 11'd1024;  // 32-bit words in a 4 KB page
+  localparam integer LDR_PAGE_WORDS_I = USP_AXI_PAGE_BYTES / 4;  // 32-bit words in a page
+  localparam [10:0] LDR_PAGE_WORDS = LDR_PAGE_WORDS_I[10:0];
   localparam [4:0] LDR_BURST_MAX = USP_BURST_MAX[4:0];
   localparam [31:0] LDR_N_MAX = USP_IMEM_DEPTH;
   localparam [15:0] LDR_C_MAX = USP_COEF_DEPTH[15:0];
@@ -122,9 +123,9 @@ module usp_loader #(
   // Header rules (section 8, HEADER), one word per beat.
   assign ldr_hdr_c0 = axrd_ldr_data[15:0];
   assign ldr_hdr_c1 = axrd_ldr_data[31:16];
-  assign ldr_hdr_ok = (ldr_hdr_cnt_q == 2'd0) ? (axrd_ldr_data == USP_IMAGE_MAGIC) :
-      (ldr_hdr_cnt_q == 2'd1) ? (axrd_ldr_data == USP_IMAGE_VERSION) :
-      (ldr_hdr_cnt_q == 2'd2) ? ((axrd_ldr_data != 32'd0) && (axrd_ldr_data <= LDR_N_MAX)) :
+  assign ldr_hdr_ok = (ldr_hdr_cnt_q == USP_HDR_MAGIC) ? (axrd_ldr_data == USP_IMAGE_MAGIC) :
+      (ldr_hdr_cnt_q == USP_HDR_VERSION) ? (axrd_ldr_data == USP_IMAGE_VERSION) :
+      (ldr_hdr_cnt_q == USP_HDR_COUNT) ? ((axrd_ldr_data != 32'd0) && (axrd_ldr_data <= LDR_N_MAX)) :
       ((ldr_hdr_c0 <= LDR_C_MAX) && (ldr_hdr_c1 <= LDR_C_MAX));
   // Body: 5 N instruction words, then ceil(C0 / 2) and ceil(C1 / 2) coefficient words.
   assign ldr_body_words = {ldr_n_q, 2'b00} + {2'b00, ldr_n_q} +
@@ -177,7 +178,7 @@ module usp_loader #(
         ldr_ar_len  <= ldr_len[3:0] - 4'd1;
         ldr_addr_q  <= ldr_addr_q + {25'd0, ldr_len};
         ldr_rem_q   <= ldr_rem_q - {7'd0, ldr_len};
-      end else if (ldr_beat && (ldr_st_q == LDR_ST_HDR) && (ldr_hdr_cnt_q == 2'd3) &&
+      end else if (ldr_beat && (ldr_st_q == LDR_ST_HDR) && (ldr_hdr_cnt_q == USP_HDR_COEFS) &&
                    !axrd_ldr_err && ldr_hdr_ok) begin
         ldr_rem_q <= ldr_body_words;
       end
@@ -265,9 +266,9 @@ module usp_loader #(
               ldr_fail_code_q  <= USP_ERR_HEADER;
               ldr_fail_index_q <= 9'd0;
               ldr_st_q         <= LDR_ST_STOP;
-            end else if (ldr_hdr_cnt_q == 2'd2) begin
+            end else if (ldr_hdr_cnt_q == USP_HDR_COUNT) begin
               ldr_n_q <= axrd_ldr_data[9:0];
-            end else if (ldr_hdr_cnt_q == 2'd3) begin
+            end else if (ldr_hdr_cnt_q == USP_HDR_COEFS) begin
               ldr_c0_q      <= ldr_hdr_c0[10:0];
               ldr_c1_q      <= ldr_hdr_c1[10:0];
               ldr_wr_mac_q  <= (ldr_hdr_c0 == 16'd0);

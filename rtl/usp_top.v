@@ -65,7 +65,7 @@ module usp_top (
   // verilator lint_on UNUSEDPARAM
   `include "usp_link_mask.vh"
 
-  localparam integer TOP_REG_W = 5;  // register index width used by the file and the moves
+  localparam integer TOP_REG_W = USP_RF_IDX_W;  // register index width used by the file and the moves
 
   genvar port_gi;
 

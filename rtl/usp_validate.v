@@ -18,38 +18,37 @@ module usp_validate #(
 
   localparam [10:0] VAL_MIN_BODY = USP_LOOP_MIN_BODY[10:0];
   localparam [1:0] VAL_DEPTH_MAX = USP_LOOP_DEPTH[1:0];
-  localparam integer VAL_NMAC = 2;
 
   genvar gi;
   genvar gj;
 
   // per-field rule hits, reduced below
-  wire [  USP_NRPORT-1:0] val_ra_bad;
-  wire [  USP_NWPORT-1:0] val_wdst_bad;
-  wire [   USP_NFUIN-1:0] val_sel_bad;
-  wire [  USP_NWPORT-1:0] val_wsrc_bad;
-  wire [   USP_NFUIN-1:0] val_sel_link_bad;
-  wire [  USP_NWPORT-1:0] val_wsrc_link_bad;
-  wire [    VAL_NMAC-1:0] val_ptr_bad;
-  wire [  USP_NWPORT-1:0] val_wp_act;
-  wire [USP_NWPORT*6-1:0] val_wdst;
-  wire [  USP_NWPORT-1:0] val_wconf_hit;
+  wire [               USP_NRPORT-1:0] val_ra_bad;
+  wire [               USP_NWPORT-1:0] val_wdst_bad;
+  wire [                USP_NFUIN-1:0] val_sel_bad;
+  wire [               USP_NWPORT-1:0] val_wsrc_bad;
+  wire [                USP_NFUIN-1:0] val_sel_link_bad;
+  wire [               USP_NWPORT-1:0] val_wsrc_link_bad;
+  wire [                 USP_NMAC-1:0] val_ptr_bad;
+  wire [               USP_NWPORT-1:0] val_wp_act;
+  wire [USP_NWPORT*USP_F_WP_DST_W-1:0] val_wdst;
+  wire [               USP_NWPORT-1:0] val_wconf_hit;
 
-  wire [             3:0] val_alu_op;
-  wire [             1:0] val_alu_am;
-  wire [             1:0] val_seq_op;
-  wire [            10:0] val_end_w;
-  wire [            10:0] val_index_w;
-  wire [            10:0] val_count_w;
-  wire [            10:0] val_top_end_w;
+  wire [                          3:0] val_alu_op;
+  wire [                          1:0] val_alu_am;
+  wire [                          1:0] val_seq_op;
+  wire [                         10:0] val_end_w;
+  wire [                         10:0] val_index_w;
+  wire [                         10:0] val_count_w;
+  wire [                         10:0] val_top_end_w;
 
-  wire                    val_reg_bad;
-  wire                    val_unit_bad;
-  wire                    val_link_bad;
-  wire                    val_op_bad;
-  wire                    val_wconf_bad;
-  wire                    val_loop_bad;
-  wire                    val_end_bad;
+  wire                                 val_reg_bad;
+  wire                                 val_unit_bad;
+  wire                                 val_link_bad;
+  wire                                 val_op_bad;
+  wire                                 val_wconf_bad;
+  wire                                 val_loop_bad;
+  wire                                 val_end_bad;
 
   generate
     // REG: register codes 32..63 on a read port
@@ -75,7 +74,8 @@ module usp_validate #(
     for (gi = 0; gi < USP_NWPORT; gi = gi + 1) begin : g_wp
       wire [USP_F_WP_SRC_W-1:0] val_wsrc;
       wire [       USP_NFU-1:0] val_wsrc_hit;
-      assign val_wsrc = ldr_val_word[USP_F_WP_LSB+USP_F_WP_STRIDE*gi+USP_F_WP_SRC_OFS+:USP_F_WP_SRC_W];
+      assign val_wsrc =
+          ldr_val_word[USP_F_WP_LSB+USP_F_WP_STRIDE*gi+USP_F_WP_SRC_OFS+:USP_F_WP_SRC_W];
       assign val_wdst[USP_F_WP_DST_W*gi+:USP_F_WP_DST_W] =
           ldr_val_word[USP_F_WP_LSB+USP_F_WP_STRIDE*gi+USP_F_WP_DST_OFS+:USP_F_WP_DST_W];
       assign val_wdst_bad[gi] = val_wdst[USP_F_WP_DST_W*gi+USP_F_WP_DST_W-1];
@@ -90,17 +90,20 @@ module usp_validate #(
     end
 
     // OP: MAC pointer control 3
-    for (gi = 0; gi < VAL_NMAC; gi = gi + 1) begin : g_mac
+    for (gi = 0; gi < USP_NMAC; gi = gi + 1) begin : g_mac
       assign val_ptr_bad[gi] =
           (ldr_val_word[USP_F_MAC_LSB+USP_F_MAC_STRIDE*gi+USP_F_MAC_PTR_OFS+:USP_F_MAC_PTR_W]
-           == 2'd3);
+           == USP_PTR_UNDEF);
     end
   endgenerate
 
   // WCONF: two active write ports with one destination (pairs 0-1, 0-2, 1-2)
-  assign val_wconf_hit[0] = val_wp_act[0] && val_wp_act[1] && (val_wdst[5:0] == val_wdst[11:6]);
-  assign val_wconf_hit[1] = val_wp_act[0] && val_wp_act[2] && (val_wdst[5:0] == val_wdst[17:12]);
-  assign val_wconf_hit[2] = val_wp_act[1] && val_wp_act[2] && (val_wdst[11:6] == val_wdst[17:12]);
+  assign val_wconf_hit[0] = val_wp_act[0] && val_wp_act[1] &&
+      (val_wdst[0*USP_F_WP_DST_W+:USP_F_WP_DST_W] == val_wdst[1*USP_F_WP_DST_W+:USP_F_WP_DST_W]);
+  assign val_wconf_hit[1] = val_wp_act[0] && val_wp_act[2] &&
+      (val_wdst[0*USP_F_WP_DST_W+:USP_F_WP_DST_W] == val_wdst[2*USP_F_WP_DST_W+:USP_F_WP_DST_W]);
+  assign val_wconf_hit[2] = val_wp_act[1] && val_wp_act[2] &&
+      (val_wdst[1*USP_F_WP_DST_W+:USP_F_WP_DST_W] == val_wdst[2*USP_F_WP_DST_W+:USP_F_WP_DST_W]);
 
   assign val_alu_op = ldr_val_word[USP_F_ALU_LSB+USP_F_ALU_OP_OFS+:USP_F_ALU_OP_W];
   assign val_alu_am = ldr_val_word[USP_F_ALU_LSB+USP_F_ALU_AM_OFS+:USP_F_ALU_AM_W];

@@ -13,6 +13,8 @@ localparam integer USP_NRPORT = 4;  // register-file read ports
 localparam integer USP_NWPORT = 3;  // register-file write ports
 localparam integer USP_NFUIN = 6;  // FU inputs: MAC0.A MAC0.B MAC1.A MAC1.B ALU.A ALU.B
 localparam integer USP_NFU = 3;  // FU outputs: MAC0 MAC1 ALU
+localparam integer USP_NMAC = 2;  // MAC instances
+localparam integer USP_RF_IDX_W = 5;  // register index inside the file (codes 0..31)
 localparam integer USP_FRAME_LEN = 32;  // samples per frame and outputs per spectrum
 localparam integer USP_BANK_AW = 5;  // frame-bank sample address width
 localparam integer USP_BEATS = 16;  // 32-bit beats per frame or spectrum burst
@@ -110,7 +112,8 @@ localparam USP_MSRC_B = 1'b1;  // p = A x B
 
 localparam [1:0] USP_PTR_HOLD = 2'd0;  // addr = ptr
 localparam [1:0] USP_PTR_INC = 2'd1;  // addr = ptr, ptr = ptr + 1
-localparam [1:0] USP_PTR_SET = 2'd2;  // addr = imm, ptr = imm + 1; code 3 undefined
+localparam [1:0] USP_PTR_SET = 2'd2;
+localparam [1:0] USP_PTR_UNDEF = 2'd3;  // rejected at load (OP)  // addr = imm, ptr = imm + 1; code 3 undefined
 
 localparam [3:0] USP_ALU_NOP = 4'd0;
 localparam [3:0] USP_ALU_ADD = 4'd1;
@@ -153,6 +156,10 @@ localparam integer USP_ERR_IDX_W = 9;
 localparam [31:0] USP_IMAGE_MAGIC = 32'h5553_5043;  // "USPC"
 localparam [31:0] USP_IMAGE_VERSION = 32'd1;
 localparam integer USP_HEADER_WORDS = 4;
+localparam [1:0] USP_HDR_MAGIC = 2'd0;  // header word indices
+localparam [1:0] USP_HDR_VERSION = 2'd1;
+localparam [1:0] USP_HDR_COUNT = 2'd2;
+localparam [1:0] USP_HDR_COEFS = 2'd3;
 localparam integer USP_BURST_MAX = 16;  // beats per burst, all masters
 
 // ---------------------------------------------------------------- timing
@@ -169,6 +176,7 @@ localparam integer USP_LOOP_CNT_MAX = 1024;
 localparam integer USP_AXI_ID_W = 4;  // IDs driven zero; a non-zero RID/BID is a fault
 localparam integer USP_AXI_ADDR_W = 32;
 localparam integer USP_AXI_DATA_W = 32;
+localparam integer USP_AXI_PAGE_BYTES = 4096;  // no burst crosses this boundary
 localparam [2:0] USP_AXI_SIZE_4B = 3'b010;
 localparam [1:0] USP_AXI_BURST_INCR = 2'b01;
 localparam [3:0] USP_AXI_CACHE = 4'b0011;  // normal, non-cacheable, bufferable
