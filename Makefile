@@ -59,7 +59,7 @@ test: model-test unit-tests top-tests
 	@echo "test: PASS"
 
 model-test:
-	$(PYTHON) -m pytest -q model/tests
+	$(PYTHON) -m pytest -q -s model/tests
 
 unit-tests: $(addprefix unit-,$(UNIT_TESTS))
 

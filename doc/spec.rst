@@ -51,30 +51,30 @@ circuits dédiés à une classe d'applications (ASIP)* (section 2, on ASIPs).
 2. Units
 ========
 
-=================  ======  ====================================================================
-unit               prefix  role
-=================  ======  ====================================================================
-``usp_top``        top\_   pins, unit wiring, IR field slicing, reset synchronizer
-``usp_rst_sync``   rsync\_ active-low reset: asynchronous assert, two-flop synchronous release
-``usp_ctrl``       ctrl\_  frame-level state machine, tick accept/drop, bank roles, budget,
-                           result and status pins
-``usp_loader``     ldr\_   image fetch, header check, instruction assembly, IMEM and
-                           coefficient writes, first error and its index
-``usp_validate``   val\_   combinational check of one instruction word
-``usp_axi_rd``     axrd\_  AXI4 read master for loader bursts and frame fetches
-``usp_axi_wr``     axwr\_  AXI4 write master, one 16-beat burst per spectrum
-``usp_ibank``      ibank\_ two 32 x 16 input banks, flops
-``usp_obank``      obank\_ two 32 x 16 output banks, flops
-``usp_seq``        seq\_   PC, hardware loops, END, instruction register
-``usp_imem``       imem\_  512 x 160 instruction memory wrapper
-``usp_coef_mem``   coef\_  1,024 x 16 coefficient memory wrapper (one per MAC)
-``usp_sram_sp``    sram\_  single-port RAM: behavioral model, or IHP macros under a define
-``usp_rf``         rf\_    32 x 16 register file, 4 read and 3 write ports, flops
-``usp_xbar_rd``    xrd\_   read ports to six FU inputs, trimmed by ``LINK_MASK``
-``usp_xbar_wr``    xwr\_   three FU outputs to three write ports, trimmed by ``LINK_MASK``
-``usp_mac``        mac\_   16 x 16 multiply, 40-bit accumulator, coefficient pointer, capture
-``usp_alu``        alu\_   16-bit arithmetic, saturation, shifts, loads and stores
-=================  ======  ====================================================================
+=================  =======  ===================================================================
+unit               prefix   role
+=================  =======  ===================================================================
+``usp_top``        top\_    pins, unit wiring, IR field slicing, reset synchronizer
+``usp_rst_sync``   rsync\_  active-low reset: asynchronous assert, two-flop synchronous release
+``usp_ctrl``       ctrl\_   frame-level state machine, tick accept/drop, bank roles, budget,
+                            result and status pins
+``usp_loader``     ldr\_    image fetch, header check, instruction assembly, IMEM and
+                            coefficient writes, first error and its index
+``usp_validate``   val\_    combinational check of one instruction word
+``usp_axi_rd``     axrd\_   AXI4 read master for loader bursts and frame fetches
+``usp_axi_wr``     axwr\_   AXI4 write master, one 16-beat burst per spectrum
+``usp_ibank``      ibank\_  two 32 x 16 input banks, flops
+``usp_obank``      obank\_  two 32 x 16 output banks, flops
+``usp_seq``        seq\_    PC, hardware loops, END, instruction register
+``usp_imem``       imem\_   512 x 160 instruction memory wrapper
+``usp_coef_mem``   coef\_   1,024 x 16 coefficient memory wrapper (one per MAC)
+``usp_sram_sp``    sram\_   single-port RAM: behavioral model, or IHP macros under a define
+``usp_rf``         rf\_     32 x 16 register file, 4 read and 3 write ports, flops
+``usp_xbar_rd``    xrd\_    read ports to six FU inputs, trimmed by ``LINK_MASK``
+``usp_xbar_wr``    xwr\_    three FU outputs to three write ports, trimmed by ``LINK_MASK``
+``usp_mac``        mac\_    16 x 16 multiply, 40-bit accumulator, coefficient pointer, capture
+``usp_alu``        alu\_    16-bit arithmetic, saturation, shifts, loads and stores
+=================  =======  ===================================================================
 
 Naming. A port or wire is named after the unit that drives it (``axrd_fetch_done`` is driven
 by ``usp_axi_rd``); pins keep the names of section 3. A suffix names the pipeline stage in
@@ -250,8 +250,8 @@ Stage by stage, for the instruction in D:
 
 40 bits hold 512 products of full scale (512 x 2^30 = 2^39): a run of 1,024 same-sign
 full-scale products wraps, by design, modulo 2^40. The DCT accumulates 32 products per output,
-the FIR 32 (16 non-zero). The DCT capture (shift 20) cannot saturate: |X| <= 32 x 2^30 / 2^20 = 2^15,
-reached only at -32768 for all-minus-one inputs against coefficient row 0, which is clipped to
+the FIR 32 (16 non-zero). The DCT capture (shift 20) cannot saturate: ``|X| <= 32 x 2^30 /
+2^20 = 2^15``, reached only at -32768 for all-minus-one inputs against coefficient row 0, which is clipped to
 32767, so X[0] = -32767 exactly fits.
 
 4.6 ALU

@@ -11,7 +11,7 @@ module usp_coef_mem (
     output wire [15:0] coef_rd_data_e1
 );
   // verilator lint_off UNUSEDPARAM
-  // shared definitions: each unit uses only a subset of them
+  // project-wide definitions: each unit uses only a subset of them
   `include "usp_defs.vh"
   // verilator lint_on UNUSEDPARAM
 

@@ -10,7 +10,7 @@ module usp_imem (
     output wire [159:0] imem_rd_data_f
 );
   // verilator lint_off UNUSEDPARAM
-  // shared definitions: each unit uses only a subset of them
+  // project-wide definitions: each unit uses only a subset of them
   `include "usp_defs.vh"
   // verilator lint_on UNUSEDPARAM
 

@@ -21,7 +21,7 @@ module usp_mac (
     output reg         mac_sat_q
 );
   // verilator lint_off UNUSEDPARAM
-  // shared definitions: each unit uses only a subset of them
+  // project-wide definitions: each unit uses only a subset of them
   `include "usp_defs.vh"
   // verilator lint_on UNUSEDPARAM
 

@@ -10,7 +10,7 @@ module usp_rf (
     input  wire [47:0] xwr_wp_data_d
 );
   // verilator lint_off UNUSEDPARAM
-  // shared definitions: each unit uses only a subset of them
+  // project-wide definitions: each unit uses only a subset of them
   `include "usp_defs.vh"
   // verilator lint_on UNUSEDPARAM
 

@@ -15,7 +15,7 @@ module usp_seq (
     output wire         seq_busy
 );
   // verilator lint_off UNUSEDPARAM
-  // shared definitions: each unit uses only a subset of them
+  // project-wide definitions: each unit uses only a subset of them
   `include "usp_defs.vh"
   // verilator lint_on UNUSEDPARAM
 

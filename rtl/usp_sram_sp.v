@@ -14,7 +14,7 @@ module usp_sram_sp #(
     output wire [WIDTH-1:0] sram_rdata
 );
   // verilator lint_off UNUSEDPARAM
-  // shared definitions: each unit uses only a subset of them
+  // project-wide definitions: each unit uses only a subset of them
   `include "usp_defs.vh"
   // verilator lint_on UNUSEDPARAM
 

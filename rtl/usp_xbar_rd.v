@@ -12,7 +12,7 @@ module usp_xbar_rd #(
     output wire [ 5:0] xrd_in_en_d
 );
   // verilator lint_off UNUSEDPARAM
-  // shared definitions: each unit uses only a subset of them
+  // project-wide definitions: each unit uses only a subset of them
   `include "usp_defs.vh"
   // verilator lint_on UNUSEDPARAM
 

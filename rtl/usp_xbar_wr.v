@@ -15,7 +15,7 @@ module usp_xbar_wr #(
     output wire [ 2:0] xwr_wp_en_d
 );
   // verilator lint_off UNUSEDPARAM
-  // shared definitions: each unit uses only a subset of them
+  // project-wide definitions: each unit uses only a subset of them
   `include "usp_defs.vh"
   // verilator lint_on UNUSEDPARAM
 
