@@ -183,3 +183,94 @@ N given to the bound invariants (both fire).
 A late drain (a spectrum write still active when a later tick would give its bank to the ALU) and
 the third-request drop in ``usp_axi_wr`` are not provoked at the top: the specification leaves
 the written data open in that case.
+
+8. Coverage
+===========
+
+``make coverage`` (rules in ``tb/coverage.mk``) builds every unit test, the directed coverage
+bench ``tb/unit/loader_abort`` and ``tb_top`` on both link masks with Verilator
+``--coverage-line --coverage-user``, runs them with the seeds of ``make test`` (unit tests:
+seeds 1 and 2; top tests: every line of ``tb/top/tests.txt`` with its own plusargs, on the
+trimmed and the full build), merges the data with ``verilator_coverage --write`` into
+``build/coverage/merged.dat``, annotates the sources into ``build/coverage/annotate/`` and runs
+``tb/coverage_report.py``. The report lists line, branch and combined figures per RTL file and
+in total, the uncovered points (``build/coverage/uncovered.txt``) and the cover points below.
+The target fails when the line or the branch total is under 90 %, when a cover point of this
+section is never hit or missing from the data, when a cover property is not listed here, when
+an exclusion has no reason, no longer matches a point or matches a point that some test hits,
+and when an input file (data of a run, exclusions, this plan, an RTL file) is missing.
+
+Measure. Only ``rtl/*.v`` counts; the testbenches and checkers do not. Verilator 5.052 line
+coverage gives two kinds of point: a *line* point per straight-line block of statements
+(``block``, and every ``case`` item as its own point) and a *branch* point per arm of every
+``if``/``else`` and every ``?:`` (``if``, ``elsif``, ``else``, ``cond_then``, ``cond_else``).
+Together they are the lines and branches of the requirement. A point is identified by file,
+line, column and arm; it is hit when any instance (both MACs, both coefficient memories), any
+mask and any run hits it. ``usp_top.v`` holds only continuous assignments and has no points;
+toggle and expression coverage are not measured.
+
+Exclusions (``tb/coverage_exclusions.txt``, one per line: file, line or range, optional arm and
+source anchor, reason): the constant functions of both crossbars, which the elaborator evaluates
+and simulation never executes; the loader branch for both loops ending at one index, which the
+LOOP rule of section 8 of the specification makes unreachable; and the loader's recovery from
+its unused state encodings.
+
+Directed coverage bench. ``loader_abort`` aborts a load in each of the last four cycles before
+``ldr_done`` (the last one in the cycle of the last memory write), in the done cycle and after
+it, on images with no coefficients, MAC0 coefficients only, both lists and a missing END, with a
+fixed bus (where the end cycle is known) and a random one; reset in the last cycles; each
+followed by a clean load read back through the engine ports. No done or fail pulse may follow the
+abort; an abort after the end leaves exactly one pulse.
+
+Cover points (``tb/top/tb_top_cover.sv``, bound to ``usp_top`` in the Verilator build, counted as
+``cover property`` with ``--coverage-user``; hit counts are in the report):
+
+==================================  ============================================  ===============
+cover point                         scenario                                      hit by
+==================================  ============================================  ===============
+``c_tick_in_load``                  tick edge while loading (ignored)             dct_main
+``c_tick_dropped_in_run``           tick edge inside a frame (dropped)            dct_ticks
+``c_tick_at_result``                tick edge in the cycle of result_valid        dct_ticks
+``c_tick_in_idle``                  tick edge in IDLE (ignored)                   dct_enable
+``c_tick_in_error``                 tick edge in ERROR (ignored)                  cfg_err, bad_*
+``c_overrun_set``                   status_overrun rises                          dct_ticks
+``c_budget_last_good``              last fetch beat in the last budget cycle      dct_budget
+``c_budget_last_late``              last fetch beat one cycle after the budget    dct_budget
+``c_fetch_err``                     an error beat in a frame fetch                dct_rd_err
+``c_frame_r_slverr``                frame fetch beat with SLVERR                  dct_rd_err
+``c_frame_r_decerr``                frame fetch beat with DECERR                  dct_rd_err
+``c_frame_r_exokay``                frame fetch beat with EXOKAY                  dct_rd_err
+``c_frame_r_rid``                   frame fetch beat with RID not 0               dct_rd_err
+``c_frame_rlast_early``             RLAST before the 16th beat                    dct_rd_err
+``c_frame_rlast_missing``           no RLAST on the 16th beat                     dct_rd_err
+``c_result_bad``                    result_valid with result_frame_bad            dct_budget
+``c_result_good``                   result_valid with a good frame                frame tests
+``c_result_sat``                    result_valid with result_sat                  fir_main
+``c_b_error``                       B response not OKAY or BID not 0              dct_wr_err
+``c_wr_err_set``                    status_wr_err rises                           dct_wr_err
+``c_load_4k_split``                 loader burst shortened at a 4 KB boundary     dct_main
+``c_cfg_one_channel``               configuration with 1 channel                  dct_one_ch
+``c_cfg_eight_channels``            configuration with 8 channels                 dct_main
+``c_cfg_stride_zero``               configuration with stride 0                   dct_minus1
+``c_err_cfg``                       ERROR with code CFG                           cfg_err
+``c_err_header``                    ERROR with code HEADER                        bad_header
+``c_err_load_bus``                  ERROR with code LOAD_BUS                      dct_load_err
+``c_err_link``                      ERROR with code LINK                          bad_link_last
+``c_err_reg``                       ERROR with code REG                           bad_reg
+``c_err_unit``                      ERROR with code UNIT                          bad_unit
+``c_err_end``                       ERROR with code END                           bad_end
+``c_err_held_after_fall``           error code held in IDLE after enable fell     cfg_err, bad_*
+``c_stop_from_run``                 enable low ends a frame into STOPPING         dct_enable
+``c_stop_from_armed``               enable low in ARMED                           dct_enable
+``c_stop_from_load``                enable low during LOAD (abort)                dct_enable
+``c_stopping_to_idle``              STOPPING drains to IDLE                       dct_enable
+``c_error_to_idle``                 ERROR left on enable low                      cfg_err, bad_*
+``c_overrun_held_in_idle``          overrun still set in IDLE                     dct_enable
+``c_sticky_cleared_on_config``      overrun cleared on entering CONFIG            dct_enable
+``c_reset_in_load``                 reset while loading                           dct_reset
+``c_reset_in_run``                  reset inside a frame                          dct_reset
+``c_reset_in_write_burst``          reset with a spectrum write burst on W        dct_reset
+==================================  ============================================  ===============
+
+The OP, WCONF and LOOP codes, the coefficient write path and the loader's abort paths are
+covered by the unit tests (``validate``, ``loader``, ``loader_abort``) rather than at the top.

@@ -126,3 +126,5 @@ bind usp_top usp_top_inv_chk u_top_inv_chk (
     .seq_pc_d          (seq_pc_d),
     .result_valid      (result_valid)
 );
+
+`include "tb_top_cover.sv"
