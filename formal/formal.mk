@@ -1,0 +1,48 @@
+# ubiety-spectra formal target, included by the Makefile. `make formal` runs every SymbiYosys
+# proof in formal/ and the Verilator runs of the concurrent-SVA twins of its properties
+# (tb/unit/formal_sva_<unit>/). A proof passes only with status PASS: a failed, undecided
+# (UNKNOWN) or aborted proof fails the target. Use -j to run the proofs in parallel.
+
+SBY          ?= sby
+FORMAL_BUILD := $(BUILD)/formal
+FORMAL_PROOFS := axi_rd axi_wr ctrl seq seq_stack seq_stack_cover loader
+FORMAL_SVA    := axi_rd axi_wr ctrl seq loader
+
+.PHONY: formal formal-proofs formal-sva $(addprefix formal-,$(FORMAL_PROOFS)) \
+        $(addprefix unit-formal_sva_,$(FORMAL_SVA))
+
+formal: formal-proofs formal-sva
+	@echo "formal: PASS"
+
+formal-proofs: $(addprefix formal-,$(FORMAL_PROOFS))
+
+formal-sva: $(addprefix unit-formal_sva_,$(FORMAL_SVA))
+
+# formal-<proof>: run formal/<proof>.sby in build/formal/<proof>; sby resolves the [files]
+# paths from the formal/ folder.
+$(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
+	@mkdir -p $(FORMAL_BUILD)
+	@echo "== formal-$*"
+	@start=$$(date +%s); \
+	( cd formal && $(SBY) -f $*.sby -d ../$(FORMAL_BUILD)/$* > ../$(FORMAL_BUILD)/$*.log 2>&1 ); \
+	rc=$$?; secs=$$(( $$(date +%s) - start )); \
+	status=$$(awk 'NR==1{print $$1}' $(FORMAL_BUILD)/$*/status 2>/dev/null); \
+	if [ $$rc -ne 0 ] || [ "$$status" != "PASS" ]; then \
+	  grep -E "summary|DONE" $(FORMAL_BUILD)/$*.log | tail -12; \
+	  echo "formal-$*: FAIL (status=$${status:-none}, rc=$$rc, $${secs}s)"; exit 1; fi; \
+	echo "formal-$*: PASS ($${secs}s)"
+
+# unit-formal_sva_<unit>: same build and seeds as the Makefile's unit tests.
+$(addprefix unit-formal_sva_,$(FORMAL_SVA)): unit-%:
+	@mkdir -p $(BUILD)/unit/$*
+	@echo "== unit-$*"
+	@$(VERILATOR) $(VL_TB_FLAGS) -f tb/unit/$*/files.f --top-module tb_$* \
+	    -Mdir $(BUILD)/unit/$*/obj -o ../sim > $(BUILD)/unit/$*/build.log 2>&1 \
+	    || { tail -40 $(BUILD)/unit/$*/build.log; echo "unit-$*: BUILD FAIL"; exit 1; }
+	@for s in $(UNIT_SEEDS); do \
+	  log=$(BUILD)/unit/$*/seed$$s.log; \
+	  $(BUILD)/unit/$*/sim $(VL_RUN_FLAGS) +verilator+seed+$$s +seed=$$s > $$log 2>&1; rc=$$?; \
+	  if [ $$rc -ne 0 ] || ! grep -q "TEST PASSED" $$log; then \
+	    tail -30 $$log; echo "unit-$* seed $$s: FAIL (rc=$$rc)"; exit 1; fi; \
+	  grep "TEST PASSED" $$log | sed -e "s/^/unit-$* seed $$s: /"; \
+	done
