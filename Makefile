@@ -18,7 +18,8 @@ VL_TB_FLAGS  := --binary --timing --assert -j $(JOBS) --x-assign unique --x-init
                 -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM
 VL_RUN_FLAGS := +verilator+rand+reset+2
 
-UNIT_TESTS   := rst_sync mem rf xbar mac alu seq banks axi_rd axi_wr validate loader loader_abort ctrl
+UNIT_TESTS   := rst_sync mem rf xbar mac alu alu_mut seq banks axi_rd axi_rd_mut axi_wr validate \
+                loader loader_abort ctrl
 UNIT_SEEDS   := 1 2
 TOP_TESTS    := $(shell cat tb/top/tests.txt 2>/dev/null | sed -e 's/\#.*//' | awk 'NF{print $$1}')
 MASKS        := trimmed full
@@ -61,7 +62,9 @@ test: model-test unit-tests top-tests
 model-test:
 	$(PYTHON) -m pytest -q -s model/tests
 
-unit-tests: $(addprefix unit-,$(UNIT_TESTS))
+# Unit tests run in parallel; each builds in its own folder.
+unit-tests:
+	@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix unit-,$(UNIT_TESTS))
 
 # unit-<name>: build tb/unit/<name> with Verilator and run every seed; pass needs exit 0 and
 # the testbench's "TEST PASSED" line. A test listed in tests/known_failures.txt (name, reason)
