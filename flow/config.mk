@@ -26,6 +26,13 @@ export ADDITIONAL_GDS     = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/gds/RM_I
 export DIE_AREA           = 0 0 1800 1300
 export CORE_AREA          = 40 40 1760 1260
 export MACRO_PLACE_HALO   = 20 20
+# Fixed macro positions (pins facing the core centre) and a power grid that reaches the
+# macros' Metal4 supply pins through Metal5 stripes.
+export MACRO_PLACEMENT_TCL = $(REPO_ROOT)/flow/macro_place.tcl
+export PDN_TCL            = $(REPO_ROOT)/flow/pdn.tcl
+# Pins only where no macro stands between the pin and the standard-cell band: the whole
+# right edge and the middle of the left edge (macro rows span y 60..396 and 1048..1239).
+export PLACE_PINS_ARGS    = -exclude top:* -exclude bottom:* -exclude left:0-420 -exclude left:1020-1300
 export PLACE_DENSITY      = 0.55
 export HOLD_SLACK_MARGIN  = 0.1
 export USE_FILL           = 1
