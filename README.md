@@ -37,7 +37,7 @@ reads the SRAM macros' Liberty views for their port lists).
 
 The test command, which CI runs:
 
-    make lint test elab
+    make lint test elab coverage formal mutants
 
 - `make lint`: Verilator `-Wall` and slang on both builds, verible format check. Waivers are
   listed with their reasons in the Makefile and next to each inline `lint_off`.
@@ -46,6 +46,12 @@ The test command, which CI runs:
   and the byte comparison of the trimmed and all-ones runs.
 - `make elab`: Yosys elaboration of both builds (no latch, no combinational loop, no undriven
   or multiply driven net) and the cell-count report.
+- `make coverage`: every unit and top test rebuilt with Verilator coverage; line and branch
+  figures over `rtl/*.v` with the exclusions of `tb/coverage_exclusions.txt`, and the cover
+  points of the test plan.
+- `make formal`: SymbiYosys proofs in `formal/` and their concurrent-SVA twins in Verilator.
+- `make mutants`: the deliberate one-line faults of `tests/mutants/mutants.tsv`, each applied to
+  a copy under `build/mutants/` and run against its test.
 - `make unit-<name>`, `make top-run/<mask>/<test>`: one test.
 - `make pnr`: the OpenROAD flow (release only, not part of CI).
 
@@ -53,8 +59,75 @@ The test command, which CI runs:
 
 ## Status
 
-FIGURES_AND_STATUS
+What runs and passes in this repository, each with the make target that shows it:
+
+- Both programs, bit-exact against the reference model at the top level on both builds, with
+  the interval identical in every frame (`make top-tests`): 32-point DCT-II on eight channels
+  (72 frames) under a slave with up to 8 wait cycles per beat, 16 cycles before the first beat
+  and random ready; all inputs at -1.0; one channel; the FIR on eight channels with saturating
+  frames and `result_sat`.
+- Error handling at the top level (`make top-tests`): a tick one cycle early (dropped, overrun,
+  schedule unchanged) and missing ticks; the last read beat exactly at the budget (good) and one
+  cycle over (bad, zero result, on time, next frame good); SLVERR, DECERR, EXOKAY, wrong RID and
+  RLAST faults on fetches; SLVERR on a spectrum write; an illegal link in the last program word,
+  a register and a unit out of range, a bad header, END missing, a bus error during load and bad
+  configuration pins, each with the error code and index the model's packer predicts; reset
+  mid-frame and mid-burst; enable fall and re-rise with a reload.
+- The trimmed and all-ones builds write identical spectra with identical intervals, compared
+  byte for byte; Icarus 13 runs the main DCT test and three more with the same result
+  (`make top-tests`).
+- Unit tests of every unit with seeded random and directed cases, bad input, reset in
+  operation and bound checkers (`make test`); the reference model's pytest suite (`make
+  model-test`).
+
+Measured figures (targets are the requirements'):
+
+| figure | measured | target | make target |
+|---|---|---|---|
+| tick to `result_valid`, DCT and FIR | 559 cycles (7.0 us at 80 MHz) | <= 600 cycles | `make top-tests`, `make model-test` |
+| spread of that interval over all frames | 0 cycles | 0 | `make top-tests` |
+| DCT model against `scipy.fft.dct(x, type=2)/64` | max 1.469 LSB over 40,018 frames | <= 2 LSB | `make model-test` |
+| ISS of the DCT program against the DCT model | bit-exact, 2,018 frames | bit-exact | `make model-test` |
+| Yosys generic cells, trimmed / all-ones build | 20,739 / 24,211 | reported, no threshold | `make elab` |
+| `usp_xbar_rd` cells, trimmed / all-ones | 6 / 725 | reported | `make elab` |
+| `usp_xbar_wr` cells, trimmed / all-ones | 6 / 258 | reported | `make elab` |
+| RTL line / branch coverage (18 points excluded, each with its reason) | 100 % / 100 % (93.1 % / 96.3 % before exclusions) | 90 % | `make coverage` |
+| test-plan cover points hit | 42 of 42 | all | `make coverage` |
+| control properties proved by SymbiYosys (each also run as SVA in Verilator) | 23 | key properties | `make formal` |
+| one-line RTL mutants killed | 29 of 30, 1 waived | survivors <= 2 waived | `make mutants` |
+| 80 MHz on IHP SG13G2, setup, after global route, slow / fast corner | worst slack +1.20 ns / +5.78 ns | >= 0 | `make pnr` (not part of CI; `5_global_route.rpt`) |
+| 80 MHz, hold, after detailed route, slow / fast | -0.21 ns (7 endpoints) / -0.19 ns (32 endpoints), all at SRAM macro inputs | >= 0 | `make pnr` (routed database, extracted with the platform's RC rules) |
+| routing | every net routed, 0 router DRC violations, 34,276 cells + 5 macros on 1.8 x 1.3 mm | clean | `make pnr` |
+
+The 559 cycles are 551 executed instructions plus the fixed 8 of the pipeline (specification
+section 9); both programs use the same schedule (specification section 12).
+
+CI (`.ci/run`) runs `make lint test elab coverage formal mutants`.
 
 ## Known issues
 
-KNOWN_ISSUES
+Each line: what, and why.
+
+- Mutant C05 (`tests/mutants/mutants.tsv`) is waived: setting the loop-valid bit on a start
+  pulse cannot change any program the loader accepts, since every accepted loop ends before END.
+- A slave that stops sending the beats of a read burst (for example after an early RLAST)
+  leaves that burst outstanding: frames keep their schedule and come out bad, but the STOPPING
+  state waits for the burst until reset. AXI gives a master no way to cancel a burst.
+- The FIR program spends half of its 1,024 products on zero coefficients (banded matrix form);
+  a shorter 16-tap schedule needs per-output register addressing that this ISA does not have
+  without a generated straight-line program.
+- The formal proof that the loop stack never overflows (S4 in `formal/seq_stack.sby`) covers
+  programs of up to 24 instructions; simulation covers longer ones.
+- Coverage is Verilator line and branch coverage; continuous assignments, toggles and
+  expressions are not measured.
+- Icarus runs the top-level bench without the bound checkers (its `bind` and concurrent
+  assertion support is partial); the Verilator builds run them.
+- A late spectrum drain (its bank handed back to the ALU before the write finished) and a third
+  queued drain are exercised by the unit tests of `usp_ctrl` and `usp_axi_wr`, not provoked at
+  the top level.
+- In Verilator a flop with an asynchronous reset that is already low at time zero sees no reset
+  edge until the first clock; the top-level bench enables the AXI checker after that edge.
+- Hold at 80 MHz is missed after detailed route by 0.21 ns (slow) and 0.19 ns (fast) at the
+  SRAM macros' data and address inputs (large hold requirements, about 0.4 ns lost from the
+  global-route estimate to extraction); setup is met with +1.7 ns. `make pnr` is not part of
+  CI and has been run once with `HOLD_SLACK_MARGIN = 0.1`.
