@@ -1,8 +1,8 @@
 ==========================================
-ubiety-spectra: top-level test plan
+ubiety-spectra: test plan
 ==========================================
 
-:Scope: ``usp_top`` end to end, both link masks, against the reference model's case files
+:Scope: ``usp_top`` end to end on both link masks (sections 1 to 8), the unit tests, proofs and mutants (section 9)
 :Run: ``make top-tests`` (rules in ``tb/top/top.mk``, test list in ``tb/top/tests.txt``)
 
 .. contents::
@@ -274,3 +274,45 @@ cover point                         scenario                                    
 
 The OP, WCONF and LOOP codes, the coefficient write path and the loader's abort paths are
 covered by the unit tests (``validate``, ``loader``, ``loader_abort``) rather than at the top.
+
+9. Unit tests, proofs and mutants
+=================================
+
+``make test`` also runs one Verilator unit test per unit (``tb/unit/<name>/``, seeds 1 and 2,
+random initial state, bound checker of the unit compiled in). Each compares the unit with a
+model written in the bench from the specification, or, for the validator, with the vectors of
+``model/usp_image.py``.
+
+==============  ======================  ======================================================
+test            unit                    what it checks
+==============  ======================  ======================================================
+rf              usp_rf                  every register through every port, old value on a
+                                        same-cycle read, random traffic
+xbar            usp_xbar_rd, _wr        trimmed, all-ones and two random masks: every present
+                                        link carries data, absent links and NONE keep the
+                                        enable low
+mac             usp_mac                 products at the extremes, 512 same-sign and 1,024
+                                        mixed-sign full-scale products, modulo-2^40 wrap,
+                                        every shift, saturation and flag, pointer modes
+alu, alu_mut    usp_alu                 every op over boundary operands, every shift, SATN
+                                        limits, LD/ST addressing and pointer wrap, reset
+seq             usp_seq                 loops at minimum body, counts 1 and 1,024, nesting,
+                                        END timing, 300 random legal programs, resets
+mem             usp_sram_sp, imem,      read latency, hold, write priority
+                coef_mem
+banks           usp_ibank, usp_obank    beat layout, zero flag, both banks
+axi_rd,         usp_axi_rd              loader bursts with throttle, fetches, every error kind,
+axi_rd_mut                              close and late beats, reset mid-burst
+axi_wr          usp_axi_wr              drains, queue of one, dropped third request, B errors
+validate        usp_validate            the model's vectors under both masks, priority order
+loader,         usp_loader              images with every header, instruction and bus fault,
+loader_abort                            4 KB splits, coefficient counts 0..1,024, aborts
+ctrl            usp_ctrl                every edge of the timeline of section 9 cycle by cycle
+rst_sync        usp_rst_sync            asynchronous assert, release after two edges
+==============  ======================  ======================================================
+
+``make formal`` proves 23 control properties of ``usp_axi_rd``, ``usp_axi_wr``, ``usp_ctrl``,
+``usp_seq`` and ``usp_loader`` with SymbiYosys (``formal/*.sby``) and runs each one's
+concurrent-SVA twin in Verilator (``tb/unit/formal_sva_<unit>/``). ``make mutants`` applies the
+30 deliberate one-line faults of ``tests/mutants/mutants.tsv`` to copies and runs each against
+the test named in the table.
