@@ -129,5 +129,7 @@ Each line: what, and why.
   edge until the first clock; the top-level bench enables the AXI checker after that edge.
 - Hold at 80 MHz is missed after detailed route by 0.21 ns (slow) and 0.19 ns (fast) at the
   SRAM macros' data and address inputs (large hold requirements, about 0.4 ns lost from the
-  global-route estimate to extraction); setup is met with +1.7 ns. `make pnr` is not part of
-  CI and has been run once with `HOLD_SLACK_MARGIN = 0.1`.
+  global-route estimate to extraction); setup is met with +1.7 ns. Best figure from the run
+  with `HOLD_SLACK_MARGIN = 0.1`; reruns from CTS with margins 0.5 and 0.35 stopped in CTS at
+  the resizer's buffer limit (RSZ-0060) with one IMEM data input still at -0.116 ns. Next
+  step: a post-route hold repair with incremental re-route. `make pnr` is not part of CI.
