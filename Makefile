@@ -70,9 +70,10 @@ unit-tests:
 # the testbench's "TEST PASSED" line. A test listed in tests/known_failures.txt (name, reason)
 # still builds and runs; its failure is reported as KNOWN FAIL and does not stop the target.
 KNOWN_FAILURES := tests/known_failures.txt
-is_known = awk '!/^\#/ && $$1=="$(1)" {found=1} END {exit !found}' $(KNOWN_FAILURES)
+is_known = awk -v name=$(1) '!/^\#/ && $$1 == name {found = 1} END {exit !found}' $(KNOWN_FAILURES)
 
-$(addprefix unit-,$(UNIT_TESTS)): unit-%:
+# The recipe of a unit test, also used by the included fragments for their own benches.
+define unit_recipe
 	@mkdir -p $(BUILD)/unit/$*
 	@echo "== unit-$*"
 	@$(VERILATOR) $(VL_TB_FLAGS) -f tb/unit/$*/files.f --top-module tb_$* \
@@ -88,6 +89,10 @@ $(addprefix unit-,$(UNIT_TESTS)): unit-%:
 	    if $(call is_known,unit-$*); then echo "unit-$*: KNOWN FAIL"; continue; fi; exit 1; fi; \
 	  grep "TEST PASSED" $$log | sed -e "s/^/unit-$* seed $$s: /"; \
 	done
+endef
+
+$(addprefix unit-,$(UNIT_TESTS)): unit-%:
+	$(unit_recipe)
 
 # The validator test compares with vectors from the reference model's packer.
 VECTORS := $(BUILD)/vectors/validate_trimmed.txt $(BUILD)/vectors/validate_full.txt

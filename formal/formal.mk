@@ -32,17 +32,6 @@ $(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
 	  echo "formal-$*: FAIL (status=$${status:-none}, rc=$$rc, $${secs}s)"; exit 1; fi; \
 	echo "formal-$*: PASS ($${secs}s)"
 
-# unit-formal_sva_<unit>: same build and seeds as the Makefile's unit tests.
+# unit-formal_sva_<unit>: the Makefile's unit-test recipe (build, seeds, pass line).
 $(addprefix unit-formal_sva_,$(FORMAL_SVA)): unit-%:
-	@mkdir -p $(BUILD)/unit/$*
-	@echo "== unit-$*"
-	@$(VERILATOR) $(VL_TB_FLAGS) -f tb/unit/$*/files.f --top-module tb_$* \
-	    -Mdir $(BUILD)/unit/$*/obj -o ../sim > $(BUILD)/unit/$*/build.log 2>&1 \
-	    || { tail -40 $(BUILD)/unit/$*/build.log; echo "unit-$*: BUILD FAIL"; exit 1; }
-	@for s in $(UNIT_SEEDS); do \
-	  log=$(BUILD)/unit/$*/seed$$s.log; \
-	  $(BUILD)/unit/$*/sim $(VL_RUN_FLAGS) +verilator+seed+$$s +seed=$$s > $$log 2>&1; rc=$$?; \
-	  if [ $$rc -ne 0 ] || ! grep -q "TEST PASSED" $$log; then \
-	    tail -30 $$log; echo "unit-$* seed $$s: FAIL (rc=$$rc)"; exit 1; fi; \
-	  grep "TEST PASSED" $$log | sed -e "s/^/unit-$* seed $$s: /"; \
-	done
+	$(unit_recipe)

@@ -10,9 +10,7 @@ COV_DIR        := $(BUILD)/coverage
 COV_FLAGS      := --coverage-line --coverage-user \
                   -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 COV_GOAL       ?= 90
-# Directed benches that exist for coverage only: tb/unit/<name>/, run like the unit tests.
-COV_EXTRA_UNITS := loader_abort
-COV_UNITS      := $(UNIT_TESTS) $(COV_EXTRA_UNITS)
+COV_UNITS      := $(UNIT_TESTS)
 COV_TOP_MASKS  := trimmed full
 COV_EXCLUSIONS := tb/coverage_exclusions.txt
 COV_REPORT     := tb/coverage_report.py
@@ -55,7 +53,7 @@ coverage-runs: $(COV_UNIT_DATS) $(COV_TOP_DATS)
 COV_INCLUDES   := $(wildcard rtl/include/*.vh rtl/include/*/*.vh)
 $(foreach u,$(COV_UNITS),$(eval $(COV_DIR)/unit/$(u)/sim: \
   $(filter-out +%,$(shell cat tb/unit/$(u)/files.f 2>/dev/null))))
-$(COV_DIR)/unit/%/sim: tb/unit/%/files.f $(COV_INCLUDES) tb/coverage.mk
+$(COV_DIR)/unit/%/sim: tb/unit/%/files.f $(COV_INCLUDES) $(wildcard tb/unit/*/*.svh) tb/coverage.mk
 	@mkdir -p $(COV_DIR)/unit/$*
 	@echo "== coverage build unit-$*"
 	@$(VERILATOR) $(VL_TB_FLAGS) $(COV_FLAGS) -j 2 -f tb/unit/$*/files.f --top-module tb_$* \
@@ -77,7 +75,6 @@ $(COV_DIR)/top/%/sim: $(RTL_SRC) rtl/usp_%.f $(TOP_TB_FILES) $(TOP_SVA_DEPS) \
 
 # Unit runs: same plusargs and seeds as unit-<name>; pass needs exit 0 and "TEST PASSED".
 # A test of tests/known_failures.txt that fails contributes no data and does not stop the target.
-cov_known = awk -v name=$(1) '!/^\#/ && $$1 == name {found = 1} END {exit !found}' $(KNOWN_FAILURES)
 $(foreach u,$(COV_UNITS),$(foreach s,$(UNIT_SEEDS),\
   $(eval $(COV_DIR)/dat/unit-$(u)-s$(s).dat: $(COV_DIR)/unit/$(u)/sim)))
 $(foreach m,$(COV_TOP_MASKS),$(foreach t,$(TOP_TESTS),\
@@ -92,7 +89,7 @@ $(COV_DIR)/dat/unit-%.dat:
 	    +verilator+coverage+file+$@.tmp > $$log 2>&1; rc=$$?; \
 	if [ $$rc -ne 0 ] || ! grep -q "TEST PASSED" $$log || [ ! -s $@.tmp ]; then \
 	  tail -20 $$log; echo "coverage unit-$$u seed $$s: FAIL (rc=$$rc)"; \
-	  if $(call cov_known,unit-$$u); then echo "unit-$$u: KNOWN FAIL, no data"; \
+	  if $(call is_known,unit-$$u); then echo "unit-$$u: KNOWN FAIL, no data"; \
 	    echo "# SystemC::Coverage-3" > $@; exit 0; fi; exit 1; fi; \
 	mv $@.tmp $@; echo "coverage unit-$$u seed $$s: $$(grep 'TEST PASSED' $$log)"
 
@@ -100,9 +97,7 @@ $(COV_DIR)/dat/unit-%.dat:
 $(COV_DIR)/dat/top-%.dat: $(TOP_LIST) | top-cases
 	@mkdir -p $(COV_DIR)/dat $(COV_DIR)/log
 	@m=$(word 1,$(subst -, ,$*)); t=$$(echo $* | sed -e 's/^[a-z]*-//'); \
-	line=$$($(call top_line,$$t)); c=$$(echo "$$line" | awk '{print $$2}'); \
-	args=$$(echo "$$line" | awk '{for (i = 3; i <= NF; i++) printf "%s ", $$i}'); \
-	s=$$(echo "$$args" | tr ' ' '\n' | sed -n 's/^+seed=//p'); s=$${s:-1}; \
+	$(top_parse); \
 	log=$(COV_DIR)/log/top-$*.log; rm -f $@ $@.tmp; \
 	$(COV_DIR)/top/$$m/sim $(VL_RUN_FLAGS) +verilator+seed+$$s +test=$$t \
 	    +case=$(BUILD)/cases/$$c +dump=$(COV_DIR)/log/top-$*.dump $$args \

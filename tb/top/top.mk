@@ -18,6 +18,10 @@ MODEL_SRC    := $(wildcard model/*.py) $(wildcard tests/cases/*)
 
 # fields of a test line: $(call top_field,TEST,awk-expression)
 top_line = sed -e 's/\#.*//' $(TOP_LIST) | awk -v t=$(1) '$$1==t'
+# shell fragment: from test name $$t set c (case), args (plusargs) and s (seed, default 1)
+top_parse = line=$$($(call top_line,$$t)); c=$$(echo "$$line" | awk '{print $$2}'); \
+	args=$$(echo "$$line" | awk '{for (i = 3; i <= NF; i++) printf "%s ", $$i}'); \
+	s=$$(echo "$$args" | tr ' ' '\n' | sed -n 's/^+seed=//p'); s=$${s:-1}
 
 .PHONY: top-tests top-build top-cases top-runs top-icarus top-cmp $(TOP_RUNS) $(TOP_IVL_RUNS)
 
@@ -65,9 +69,7 @@ $(TOP_RUNS) $(TOP_IVL_RUNS): | top-cases
 # follows +verilator+seed, so it gets the test's +seed too.
 $(TOP_RUNS): top-run/%:
 	@m=$(word 1,$(subst /, ,$*)); t=$(word 2,$(subst /, ,$*)); \
-	line=$$($(call top_line,$$t)); c=$$(echo "$$line" | awk '{print $$2}'); \
-	args=$$(echo "$$line" | awk '{for (i = 3; i <= NF; i++) printf "%s ", $$i}'); \
-	s=$$(echo "$$args" | tr ' ' '\n' | sed -n 's/^+seed=//p'); s=$${s:-1}; \
+	$(top_parse); \
 	log=$(TOP_BUILD)/$$m/$$t.log; dump=$(TOP_BUILD)/$$m/$$t.dump; rm -f $$dump; \
 	$(TOP_BUILD)/$$m/sim $(VL_RUN_FLAGS) +verilator+seed+$$s +test=$$t \
 	    +case=$(BUILD)/cases/$$c +dump=$$dump $$args > $$log 2>&1; rc=$$?; \
@@ -78,8 +80,7 @@ $(TOP_RUNS): top-run/%:
 top-icarus: $(TOP_IVL_RUNS)
 
 $(TOP_IVL_RUNS): top-ivl/%:
-	@t=$*; line=$$($(call top_line,$$t)); c=$$(echo "$$line" | awk '{print $$2}'); \
-	args=$$(echo "$$line" | awk '{for (i = 3; i <= NF; i++) printf "%s ", $$i}'); \
+	@t=$*; $(top_parse); \
 	log=$(TOP_BUILD)/icarus/$$t.log; dump=$(TOP_BUILD)/icarus/$$t.dump; rm -f $$dump; \
 	$(VVP) -n $(TOP_BUILD)/icarus/sim.vvp +test=$$t +case=$(BUILD)/cases/$$c +dump=$$dump \
 	    $$args > $$log 2>&1; rc=$$?; \
