@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+tb/unit/loader
 rtl/usp_sram_sp.v
 rtl/usp_imem.v
 rtl/usp_coef_mem.v
