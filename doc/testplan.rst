@@ -211,9 +211,7 @@ toggle and expression coverage are not measured.
 
 Exclusions (``tb/coverage_exclusions.txt``, one per line: file, line or range, optional arm and
 source anchor, reason): the constant functions of both crossbars, which the elaborator evaluates
-and simulation never executes; the loader branch for both loops ending at one index, which the
-LOOP rule of section 8 of the specification makes unreachable; and the loader's recovery from
-its unused state encodings.
+and simulation never executes; and the loader's recovery from its unused state encodings.
 
 Directed coverage bench. ``loader_abort`` aborts a load in each of the last four cycles before
 ``ldr_done`` (the last one in the cycle of the last memory write), in the done cycle and after

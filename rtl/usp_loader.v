@@ -302,8 +302,7 @@ module usp_loader #(
               ldr_index_q      <= ldr_index_q + 9'd1;
               // Loop stack: pop loops that end here, then push a LOOP that passed.
               if (ldr_word[USP_F_SEQ_LSB+:USP_F_SEQ_OP_W] == USP_SEQ_LOOP) begin
-                if ((ldr_depth_q == 2'd0) || ((ldr_depth_q == 2'd1) && (ldr_end0_q <= ldr_index_q)))
-                begin
+                if (ldr_depth_q == 2'd0) begin
                   ldr_depth_q <= 2'd1;
                   ldr_end0_q  <= ldr_word[USP_F_SEQ_LSB+USP_F_SEQ_END_OFS+:USP_F_SEQ_END_W];
                 end else begin
@@ -311,7 +310,8 @@ module usp_loader #(
                   ldr_end1_q  <= ldr_word[USP_F_SEQ_LSB+USP_F_SEQ_END_OFS+:USP_F_SEQ_END_W];
                 end
               end else if ((ldr_depth_q == 2'd2) && (ldr_end1_q <= ldr_index_q)) begin
-                ldr_depth_q <= (ldr_end0_q <= ldr_index_q) ? 2'd0 : 2'd1;
+                // the LOOP rule ends an inner loop strictly before its outer one
+                ldr_depth_q <= 2'd1;
               end else if ((ldr_depth_q == 2'd1) && (ldr_end0_q <= ldr_index_q)) begin
                 ldr_depth_q <= 2'd0;
               end

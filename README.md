@@ -91,7 +91,7 @@ Measured figures (targets are the requirements'):
 | Yosys generic cells, trimmed / all-ones build | 20,739 / 24,211 | reported, no threshold | `make elab` |
 | `usp_xbar_rd` cells, trimmed / all-ones | 6 / 725 | reported | `make elab` |
 | `usp_xbar_wr` cells, trimmed / all-ones | 6 / 258 | reported | `make elab` |
-| RTL line / branch coverage (18 points excluded, each with its reason) | 100 % / 100 % (93.1 % / 96.3 % before exclusions) | 90 % | `make coverage` |
+| RTL line / branch coverage (17 points excluded, each with its reason) | 100 % / 100 % (93.1 % / 96.7 % before exclusions) | 90 % | `make coverage` |
 | test-plan cover points hit | 42 of 42 | all | `make coverage` |
 | control properties proved by SymbiYosys (each also run as SVA in Verilator) | 23 | key properties | `make formal` |
 | one-line RTL mutants killed | 29 of 30, 1 waived | survivors <= 2 waived | `make mutants` |
