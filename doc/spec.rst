@@ -69,6 +69,7 @@ unit               prefix   role
 ``usp_imem``       imem\_   512 x 160 instruction memory wrapper
 ``usp_coef_mem``   coef\_   1,024 x 16 coefficient memory wrapper (one per MAC)
 ``usp_sram_sp``    sram\_   single-port RAM: behavioral model, or IHP macros under a define
+``usp_rot``        rot\_    rotating register base: logical to physical register indices
 ``usp_rf``         rf\_     32 x 16 register file, 4 read and 3 write ports, flops
 ``usp_xbar_rd``    xrd\_    read ports to six FU inputs, trimmed by ``LINK_MASK``
 ``usp_xbar_wr``    xwr\_    three FU outputs to three write ports, trimmed by ``LINK_MASK``
@@ -118,6 +119,7 @@ status_err_index         out  9      instruction index of the error, 0 for codes
 status_overrun           out  1      sticky: a tick was dropped while a frame ran
 status_sat               out  1      sticky: any saturation
 status_wr_err            out  1      sticky: spectrum write error or late drain
+status_rd_fault          out  1      sticky: an R beat arrived with no read burst outstanding
 m_axi_ar*                out         araddr[31:0] arlen[7:0] arsize[2:0] arburst[1:0]
                                      arid[3:0] arlock arcache[3:0] arprot[2:0] arvalid
 m_axi_arready            in   1
@@ -176,7 +178,9 @@ alu.imm         132 : 117    16    immediate
 seq.op          134 : 133    2     0 NOP, 1 LOOP, 2 END, 3 rejected (OP)
 seq.cnt         144 : 135    10    LOOP count minus one (count 1..1,024)
 seq.end         153 : 145    9     LOOP end: address of the last body instruction
-reserved        159 : 154    6     must be zero (OP)
+rot.step        158 : 154    5     rotating base step, applied after this instruction's D
+                                   (4.10); non-zero with RSZ = 0, or ``>= RSZ``, rejected (ROT)
+reserved        159          1     must be zero (OP)
 ==============  ===========  ====  =============================================================
 
 MAC N = 0 at bit 69, N = 1 at bit 90. The pointer wraps modulo 1,024; the ALU pointers modulo
@@ -228,6 +232,9 @@ ST to the output bank           --        written at the end of E1 of the ST
 register write by a move        1         the next instruction reads the new value
 MAC or ALU pointer update       1         the next instruction sees the new pointer
 accumulate to accumulate        1         back-to-back ADD/SUB chain without gaps
+rotating base step (rot.step)   1         the next instruction's reads and write-port
+                                          destinations use the new base; the stepping
+                                          instruction's own use the old one
 ==============================  ========  ======================================================
 
 A capture sees the accumulator *including* the product of its own instruction.
@@ -325,6 +332,38 @@ all-ones           33'h1_FFFF_FFFF                                         usp_f
 
 Both builds run the same programs bit-identically with the same timing.
 
+4.10 Rotating register region
+-----------------------------
+
+A delay line walks through the register file: tap *t* of output *n* needs ``x[n-t]``, so a
+loop body with fixed register names cannot address it. As in the software-pipelined loops of
+the Cydra 5 and IA-64, the low part of the register file rotates.
+
+* RSZ, the region size, comes from the image header (word 1, bits 21:16, section 7): 0 turns
+  rotation off, 1..32 rotate r0..r(RSZ-1); registers at or above RSZ are static.
+* RRB, the rotating register base (5 bits), is cleared by ``ctrl_seq_start`` (every frame
+  starts at RRB = 0) and advanced by ``rot.step`` of each instruction in D: at the end of that
+  cycle ``RRB <= (RRB + step) mod RSZ``. The validator keeps ``step < RSZ``, so one
+  conditional subtraction does the modulo.
+* Every register code *q* of an instruction, the four read addresses and the three write-port
+  destinations alike, names physical register ``(q + RRB) mod RSZ`` when ``q < RSZ``, and *q*
+  itself otherwise. One RRB value serves all seven codes of an instruction.
+
+::
+
+   logical q      0   1   2  ...  RSZ-1 | RSZ ... 31
+   physical   (q+RRB) mod RSZ           |  q       (static)
+
+Timing. The physical index is formed in D ahead of the 32:1 read muxes and the write decode.
+``usp_rot`` keeps, beside RRB, the registered complement ``RSZ - RRB``, both updated at the end
+of the previous cycle, so that D needs only ``q + RRB`` and ``q - (RSZ - RRB)`` side by side,
+two compares against registered values and a 3:1 select: one 5-bit add deep. The mapping is the
+same in both builds and is a permutation of the region, so two distinct codes never meet in one
+physical register (write conflicts stay a load-time check on the codes).
+
+The reference model keeps the register file physical: it reports a read of a physical register
+not yet written in the frame, whatever logical name reaches it.
+
 5. Memories
 ===========
 
@@ -364,7 +403,29 @@ top_wdst_d         in   15      three 5-bit destinations
 xwr_wp_data_d      in   48      three write values, written at the end of the cycle
 =================  ===  ======  ====================================================
 
-Two enabled ports never name one register (validated; asserted by the checker).
+Two enabled ports never name one register (validated; asserted by the checker). The read
+addresses and destinations are physical (``rot_ra_d``, ``rot_wdst_d`` from ``usp_rot``).
+
+6.1a ``usp_rot``
+----------------
+
+=================  ===  ======  ====================================================
+port               dir  width   meaning
+=================  ===  ======  ====================================================
+clk, rst_n         in   1
+ldr_rsz            in   6       region size RSZ, 0..32, static while the engine runs
+ctrl_seq_start     in   1       clears RRB (frame start)
+seq_valid_d        in   1       an instruction is in D
+top_rstep_d        in   5       rot.step of the instruction in D
+top_ra_d           in   20      four logical 5-bit read codes
+top_wdst_d         in   15      three logical 5-bit destinations
+rot_ra_d           out  20      physical read addresses (to ``usp_rf``)
+rot_wdst_d         out  15      physical destinations (to ``usp_rf``)
+rot_rrb_q          out  5       current base, for the checkers
+=================  ===  ======  ====================================================
+
+RRB and ``RSZ - RRB`` are control state with asynchronous reset (RRB = 0). A step is applied
+only with ``seq_valid_d``; ``ctrl_seq_start`` wins over a step in the same cycle.
 
 6.2 ``usp_xbar_rd #(LINK_MASK)`` and ``usp_xbar_wr #(LINK_MASK)`` (combinational)
 ---------------------------------------------------------------------------------
@@ -512,14 +573,24 @@ axrd_ibank_wr_bank  out  1
 axrd_ibank_wr_beat  out  4
 axrd_ibank_wr_data  out  32
 axrd_idle           out  1       no request pending, no burst outstanding
+axrd_stray          out  1       one-cycle pulse: an R beat with no burst outstanding
 ==================  ===  ======  ========================================================
 
 ``axrd_fetch_done`` and ``axrd_fetch_err`` clear at ``ctrl_fetch_start`` and are set at the end
 of the cycle of the beat that causes them. RREADY is high during frame fetches. A fetch start
 while a burst is still outstanding issues its AR after that burst's last beat; the old
 burst's beats are accepted and dropped. A beat in the cycle of ``ctrl_fetch_close`` counts as
-late. A fetch closed before its AR was issued is cancelled (no AR). A burst ends on its expected beat count; RLAST missing
-there, or present earlier, is an error of that beat.
+late. A fetch closed before its AR was issued is cancelled (no AR).
+
+A burst ends at its first beat with RLAST or at its expected beat count (16 for a fetch,
+``ldr_ar_len + 1`` for the loader), whichever comes first. An RLAST before the expected count,
+or none on it, is an error of that beat: the fetch is bad, or the load fails with LOAD_BUS, and
+the master is free for the next burst at once, so it never waits for beats a faulty slave will
+not send. An R beat while no burst is outstanding is accepted (RREADY is high while idle),
+dropped, and raises ``axrd_stray`` for one cycle; the controller makes it the sticky
+``status_rd_fault``. A slave that sends the rest of a cut burst after the next AR is
+indistinguishable from the next burst's data under one ID; that fetch is then judged on what
+arrives.
 
 6.9 ``usp_axi_wr``
 ------------------
@@ -571,12 +642,15 @@ ldr_fail            out  1       one-cycle pulse: first failure, after the burst
 ldr_err_code        out  4       held from ldr_fail until the next load start
 ldr_err_index       out  9
 ldr_busy            out  1       from start until done, fail or abort completes
+ldr_rsz             out  6       RSZ of the image, from header word 1; held until the next
+                                 load start
 ==================  ===  ======  ========================================================
 
 ``usp_validate`` (combinational): ``ldr_val_word[160]``, ``ldr_val_index[9]``,
 ``ldr_val_count[10]`` (N), ``ldr_val_depth[2]`` (active loops), ``ldr_val_top_end[9]`` (end of
-the innermost active loop), ``val_err_code[4]``. The loader pops loops whose end is below the
-current index before it presents a word, and pushes a LOOP that passed.
+the innermost active loop), ``ldr_val_rsz[6]`` (RSZ of the image), ``val_err_code[4]``. The
+loader pops loops whose end is below the current index before it presents a word, and pushes a
+LOOP that passed.
 
 6.11 ``usp_ctrl``
 -----------------
@@ -595,6 +669,7 @@ ctrl_fetch_start    out  1       to ``usp_axi_rd`` (6.8), with addr, bank, close
 axrd_fetch_done     in   1
 axrd_fetch_err      in   1
 axrd_idle           in   1
+axrd_stray          in   1       sets ``status_rd_fault``
 ctrl_drain_start    out  1       to ``usp_axi_wr`` (6.9), with bank, addr
 axwr_bank_busy      in   2
 axwr_err            in   1
@@ -620,7 +695,7 @@ At ``cfg_prog_base``, little-endian 32-bit words:
 word                         content
 ===========================  ==========================================================
 0                            magic 0x5553_5043
-1                            version, 1
+1                            bits 15:0 version, 1; bits 21:16 RSZ, 0..32 (4.10); bits 31:22 zero
 2                            N, instruction count, 1..512
 3                            bits 15:0 coefficient count C0 for MAC0, bits 31:16 C1; each <= 1,024
 4 + 5j .. 8 + 5j             instruction j, bits 31:0 first
@@ -638,7 +713,8 @@ load beat stops it with code LOAD_BUS. The engine arms only after the last coeff
 8. Load-time validation and error codes
 =======================================
 
-Checks of instruction *j*, in this priority order (the first that fails gives the code):
+Checks of instruction *j*, in this priority order (the first that fails gives the code): REG,
+UNIT, LINK, OP, ROT, WCONF, LOOP, END.
 
 ====  ==========  ==========================================================================
 code  name        rule
@@ -648,7 +724,8 @@ code  name        rule
 4     LINK        sel code 1..4 with ``LINK_MASK[4*i + code - 1]`` = 0; wsrc code 1..3 with
                   ``LINK_MASK[24 + 3*w + code - 1]`` = 0
 7     OP          macN.ptr = 3; alu.op >= 12; alu.am = 3; alu.am != 0 with op not LD/ST;
-                  seq.op = 3; reserved bits non-zero
+                  seq.op = 3; reserved bit non-zero
+11    ROT         rot.step != 0 with RSZ = 0, or rot.step >= RSZ
 8     WCONF       two write ports with source != NONE and the same destination
 9     LOOP        a LOOP with ``end < j + 3``, ``end > N - 2``, inside an active loop with
                   ``end >=`` that loop's end, or with two loops active
@@ -657,9 +734,9 @@ code  name        rule
 
 Codes not tied to an instruction, index 0: 1 CFG (``cfg_channels`` outside 1..8,
 ``cfg_in_base``, ``cfg_out_base`` or ``cfg_frame_stride`` not a multiple of 64,
-``cfg_prog_base`` not a multiple of 4), 2 HEADER (magic, version, N outside 1..512, a count
-over 1,024), 3 LOAD_BUS. On any of them the engine stays idle (state ERROR) until enable falls
-and rises again.
+``cfg_prog_base`` not a multiple of 4), 2 HEADER (magic, version, RSZ over 32 or a non-zero
+bit 31:22 of word 1, N outside 1..512, a count over 1,024), 3 LOAD_BUS. On any of them the
+engine stays idle (state ERROR) until enable falls and rises again.
 
 9. Frame timeline
 =================
@@ -773,7 +850,9 @@ alub`` (``NONE``, ``P0``..``P3`` or a number), ``w0src w0dst w1src w1dst w2src w
 MAC0 MAC1 ALU`` or a number), ``m0acc m0src m0ptr m0cap m0sh m0imm`` and the same with ``m1``
 (``HOLD START ADD SUB``, ``COEF B``, ``HOLD INC SET``), ``aluop aluam aluimm`` (op names of
 4.6, ``IMM PINC PSET``), ``seq cnt end`` (``NOP LOOP END``; ``cnt`` is the count 1..1,024) and
-``rsvd`` (the reserved bits, for bad tables only). Every row has one cell per column.
+``rstep`` (rot.step, 0..31) and ``rsvd`` (the reserved bit, for bad tables only). A line
+``.rsz N`` before the column line sets RSZ in the image header (default 0). Every row has one
+cell per column.
 Every field also takes a raw number, so that bad tables can be written. Coefficient tables are
 one signed decimal per line.
 

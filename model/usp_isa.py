@@ -82,8 +82,10 @@ F_SEQ_CNT_OFS = 2
 F_SEQ_CNT_W = 10
 F_SEQ_END_OFS = 12
 F_SEQ_END_W = 9
-F_RSVD_LSB = 154
-F_RSVD_W = 6
+F_ROT_LSB = 154
+F_ROT_W = 5
+F_RSVD_LSB = 159
+F_RSVD_W = 1
 
 # ---------------------------------------------------------------- field codes
 SEL_NONE = 0
@@ -142,6 +144,7 @@ ERR_OP = 7
 ERR_WCONF = 8
 ERR_LOOP = 9
 ERR_END = 10
+ERR_ROT = 11
 ERR_W = 4
 ERR_IDX_W = 9
 
@@ -157,6 +160,7 @@ ERR_NAMES = {
     ERR_WCONF: "WCONF",
     ERR_LOOP: "LOOP",
     ERR_END: "END",
+    ERR_ROT: "ROT",
 }
 
 # ---------------------------------------------------------------- program image
@@ -167,6 +171,11 @@ HDR_MAGIC = 0
 HDR_VERSION = 1
 HDR_COUNT = 2
 HDR_COEFS = 3
+HDR_VER_W = 16
+HDR_RSZ_LSB = 16
+HDR_RSZ_W = 6
+RSZ_MAX = 32
+RRB_W = 5
 BURST_MAX = 16
 
 # ---------------------------------------------------------------- timing
@@ -231,6 +240,7 @@ def _field_map():
     fields["seq"] = (F_SEQ_LSB + F_SEQ_OP_OFS, F_SEQ_OP_W)
     fields["cnt"] = (F_SEQ_LSB + F_SEQ_CNT_OFS, F_SEQ_CNT_W)
     fields["end"] = (F_SEQ_LSB + F_SEQ_END_OFS, F_SEQ_END_W)
+    fields["rstep"] = (F_ROT_LSB, F_ROT_W)
     fields["rsvd"] = (F_RSVD_LSB, F_RSVD_W)
     return fields
 

@@ -88,9 +88,12 @@ localparam integer USP_F_SEQ_CNT_OFS = 2;  // loop count minus one
 localparam integer USP_F_SEQ_CNT_W = 10;
 localparam integer USP_F_SEQ_END_OFS = 12;  // loop end address (last body instruction)
 localparam integer USP_F_SEQ_END_W = 9;
+// rotating register base step (rot.step), applied at the end of the instruction's D
+localparam integer USP_F_ROT_LSB = 154;
+localparam integer USP_F_ROT_W = 5;
 // reserved, must be zero
-localparam integer USP_F_RSVD_LSB = 154;
-localparam integer USP_F_RSVD_W = 6;
+localparam integer USP_F_RSVD_LSB = 159;
+localparam integer USP_F_RSVD_W = 1;
 
 // ---------------------------------------------------------------- field codes
 localparam [2:0] USP_SEL_NONE = 3'd0;  // operand register holds its value
@@ -149,6 +152,7 @@ localparam [3:0] USP_ERR_OP = 4'd7;  // undefined op, mode or reserved bit
 localparam [3:0] USP_ERR_WCONF = 4'd8;  // two write ports to one register
 localparam [3:0] USP_ERR_LOOP = 4'd9;  // malformed loop
 localparam [3:0] USP_ERR_END = 4'd10;  // END missing or misplaced
+localparam [3:0] USP_ERR_ROT = 4'd11;  // rotation step with no region, or not below RSZ
 localparam integer USP_ERR_W = 4;
 localparam integer USP_ERR_IDX_W = 9;
 
@@ -160,6 +164,12 @@ localparam [1:0] USP_HDR_MAGIC = 2'd0;  // header word indices
 localparam [1:0] USP_HDR_VERSION = 2'd1;
 localparam [1:0] USP_HDR_COUNT = 2'd2;
 localparam [1:0] USP_HDR_COEFS = 2'd3;
+// header word 1: version in bits 15:0, RSZ in bits 21:16, bits 31:22 zero
+localparam integer USP_HDR_VER_W = 16;
+localparam integer USP_HDR_RSZ_LSB = 16;
+localparam integer USP_HDR_RSZ_W = 6;
+localparam integer USP_RSZ_MAX = 32;  // region size 0 (off) .. 32
+localparam integer USP_RRB_W = 5;  // rotating register base width
 localparam integer USP_BURST_MAX = 16;  // beats per burst, all masters
 
 // ---------------------------------------------------------------- timing
