@@ -1,11 +1,13 @@
 # ubiety-spectra formal target, included by the Makefile. `make formal` runs every SymbiYosys
 # proof in formal/ and the Verilator runs of the concurrent-SVA twins of its properties
-# (tb/unit/formal_sva_<unit>/). A proof passes only with status PASS: a failed, undecided
+# (tb/unit/formal_sva_<unit>/; the twin of the latency proof is bound in the top-level runs,
+# tb/top/tb_latency_sva.sv). A proof passes only with status PASS: a failed, undecided
 # (UNKNOWN) or aborted proof fails the target. Use -j to run the proofs in parallel.
 
 SBY          ?= sby
 FORMAL_BUILD := $(BUILD)/formal
-FORMAL_PROOFS := axi_rd axi_wr ctrl seq seq_stack seq_stack_cover loader
+FORMAL_PROOFS := axi_rd axi_wr ctrl seq seq_stack seq_stack_cover loader \
+                 latency latency_body latency_b32 latency_cover
 FORMAL_SVA    := axi_rd axi_wr ctrl seq loader
 
 .PHONY: formal formal-proofs formal-sva $(addprefix formal-,$(FORMAL_PROOFS)) \
