@@ -928,6 +928,7 @@ module tb_top;
 `ifdef USP_TB_SVA
     u_dut.u_top_inv_chk.prog_count  = prog_count;
     u_dut.u_top_inv_chk.exp_latency = case_latency;
+    u_dut.u_ctrl.u_latency_chk.exp_latency = case_latency;
 `endif
     $display("tb_top: test %s, %s mask, seed %0d, prog 0x%08h in 0x%08h out 0x%08h stride 0x%0h",
              test_name, mask_name, seed, prog_base, in_base, out_base, stride);

@@ -127,4 +127,5 @@ bind usp_top usp_top_inv_chk u_top_inv_chk (
     .result_valid      (result_valid)
 );
 
+`include "tb_latency_sva.sv"
 `include "tb_top_cover.sv"

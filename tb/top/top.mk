@@ -8,7 +8,7 @@ TOP_LIST     := tb/top/tests.txt
 TOP_CASES    := $(shell sed -e 's/\#.*//' $(TOP_LIST) 2>/dev/null | awk 'NF{print $$2}' | sort -u)
 TOP_TB_FILES := tb/top/usp_axi_mem.sv tb/top/usp_sensor.sv tb/top/usp_tick_gen.sv \
                 tb/top/usp_scoreboard.sv tb/top/usp_interval_mon.sv tb/top/tb_top.sv
-TOP_SVA_DEPS := tb/top/tb_top_sva.sv tb/checkers/usp_axi_chk.sv
+TOP_SVA_DEPS := tb/top/tb_top_sva.sv tb/top/tb_latency_sva.sv tb/checkers/usp_axi_chk.sv
 TOP_ICARUS_TESTS := dct_main dct_budget dct_reset bad_reg
 TOP_ICARUS_CMP := dct_main
 TOP_RUNS     := $(foreach m,$(MASKS),$(foreach t,$(TOP_TESTS),top-run/$(m)/$(t)))
