@@ -43,10 +43,11 @@ def program_paths(name):
 
 
 def load_program(name):
-    """Returns (160-bit instruction words, MAC0 coefficients, MAC1 coefficients)."""
+    """Returns (160-bit instruction words, MAC0 coefficients, MAC1 coefficients, RSZ)."""
     table, coef0_path, coef1_path = program_paths(name)
-    words = [usp_image.encode(fields) for fields in usp_image.parse_table(table)]
-    return words, usp_image.read_coef(coef0_path), usp_image.read_coef(coef1_path)
+    rows, rsz = usp_image.read_program(table)
+    words = [usp_image.encode(fields) for fields in rows]
+    return words, usp_image.read_coef(coef0_path), usp_image.read_coef(coef1_path), rsz
 
 
 def fir_taps():
@@ -178,37 +179,63 @@ def frames_zero(rng, channels, frames):
 
 
 # ------------------------------------------------------------------ bad images
-def corrupt_link_last(words):
+# An instruction corruption takes (words, RSZ) and returns (words, index of the bad word); a
+# header corruption takes the four header words and returns them changed.
+def corrupt_link_last(words, rsz):
     """Adds MAC0.B <- read port 0 (absent in the trimmed mask) to the END word."""
+    del rsz
     out = list(words)
     out[-1] = set_named(out[-1], "m0b", usp_isa.SEL_PORT0)
     return out, len(out) - 1
 
 
-def corrupt_reg(words):
+def corrupt_reg(words, rsz):
     """Read port 2 names register code 40 in a middle word."""
+    del rsz
     out = list(words)
     index = len(out) // 2
     out[index] = set_named(out[index], "ra2", 40)
     return out, index
 
 
-def corrupt_unit(words):
+def corrupt_unit(words, rsz):
     """Write port 1 source code 5 (out of range) in a middle word."""
+    del rsz
     out = list(words)
     index = len(out) // 2 + 1
     out[index] = set_named(out[index], "w1src", 5)
     return out, index
 
 
-def corrupt_end(words):
+def corrupt_end(words, rsz):
     """The last word loses its END (seq.op back to NOP)."""
+    del rsz
     out = list(words)
     out[-1] = set_named(out[-1], "seq", usp_isa.SEQ_NOP)
     return out, len(out) - 1
 
 
-# name: program, channels, frames, seed, frame recipe, image corruption, header magic
+def corrupt_rot_last(words, rsz):
+    """The END word steps the base by RSZ, one more than the largest legal step."""
+    if rsz == 0:
+        raise ValueError("the step = RSZ corruption needs a rotating program")
+    out = list(words)
+    out[-1] = set_named(out[-1], "rstep", rsz)
+    return out, len(out) - 1
+
+
+def header_bad_magic(header):
+    return [BAD_MAGIC] + list(header[1:])
+
+
+def header_rsz_over(header):
+    """RSZ one over its maximum of 32 in header word 1."""
+    out = list(header)
+    out[usp_isa.HDR_VERSION] = usp_image.header_word1(usp_isa.RSZ_MAX + 1)
+    return out
+
+
+# name: program, channels, frames, seed, frame recipe, instruction corruption, header corruption
 CASES = {
     "dct_main": ("dct", 8, 10, 11, frames_dct_main, None, None),
     "dct_minus1": ("dct", 2, 3, 12, frames_minus1, None, None),
@@ -217,8 +244,10 @@ CASES = {
     "bad_link_last": ("dct", 1, 2, 15, frames_dct_mixed, corrupt_link_last, None),
     "bad_reg": ("dct", 1, 1, 16, frames_zero, corrupt_reg, None),
     "bad_unit": ("dct", 1, 1, 17, frames_zero, corrupt_unit, None),
-    "bad_header": ("dct", 1, 1, 18, frames_zero, None, BAD_MAGIC),
+    "bad_header": ("dct", 1, 1, 18, frames_zero, None, header_bad_magic),
     "bad_end": ("dct", 1, 1, 19, frames_zero, corrupt_end, None),
+    "bad_rot_last": ("fir", 1, 1, 20, frames_zero, corrupt_rot_last, None),
+    "bad_rsz": ("fir", 1, 1, 21, frames_zero, None, header_rsz_over),
 }
 
 # Expected load result per mask (trimmed, full), by error name; the index is checked against the
@@ -229,6 +258,8 @@ EXPECTED_ERRORS = {
     "bad_unit": ("UNIT", "UNIT"),
     "bad_header": ("HEADER", "HEADER"),
     "bad_end": ("END", "END"),
+    "bad_rot_last": ("ROT", "ROT"),
+    "bad_rsz": ("HEADER", "HEADER"),
 }
 ERROR_CODES = {name: code for code, name in usp_isa.ERR_NAMES.items()}
 
@@ -241,9 +272,9 @@ def model_frame(program, x):
     return usp_math.fir_model(x, fir_taps())
 
 
-def run_frames(words, coef0, coef1, program, frames_by_n):
+def run_frames(words, coef0, coef1, rsz, program, frames_by_n):
     """Runs the ISS over the frames in global order; returns (spectra, sat flags, L)."""
-    engine = usp_iss.Engine(words, coef0, coef1)
+    engine = usp_iss.Engine(words, coef0, coef1, rsz)
     spectra, flags, latency = [], [], None
     for n, x in enumerate(frames_by_n):
         result = engine.run_frame([int(v) for v in x])
@@ -279,21 +310,21 @@ def by_channel(items, channels, frames):
 
 def generate(case, outdir):
     """Writes one case into outdir; returns a dict of its case.txt values."""
-    program, channels, frames, seed, recipe, corrupt, magic = CASES[case]
-    words, coef0, coef1 = load_program(program)
+    program, channels, frames, seed, recipe, corrupt, corrupt_header = CASES[case]
+    words, coef0, coef1, rsz = load_program(program)
     bad_index = 0
     if corrupt is not None:
-        words, bad_index = corrupt(words)
-    if magic is not None:
-        header = [magic, usp_isa.IMAGE_VERSION, len(words), len(coef0) | (len(coef1) << 16)]
-        image = usp_image.pack_raw(header, words, coef0, coef1)
+        words, bad_index = corrupt(words, rsz)
+    image = usp_image.pack(words, coef0, coef1, rsz)
+    if corrupt_header is not None:
+        header = corrupt_header(image[: usp_isa.HEADER_WORDS])
+        image = header + image[usp_isa.HEADER_WORDS :]
         code = usp_image.check_header_words(header)
         errors = {"trimmed": (code, 0), "full": (code, 0)}
     else:
-        image = usp_image.pack(words, coef0, coef1)
         errors = {
-            "trimmed": tuple(usp_image.validate(words, trimmed_mask())),
-            "full": tuple(usp_image.validate(words, FULL_MASK)),
+            "trimmed": tuple(usp_image.validate(words, trimmed_mask(), rsz)),
+            "full": tuple(usp_image.validate(words, FULL_MASK, rsz)),
         }
     if case in EXPECTED_ERRORS:
         for mask, name in zip(("trimmed", "full"), EXPECTED_ERRORS[case]):
@@ -310,7 +341,7 @@ def generate(case, outdir):
     frames_by_n = recipe(rng, channels, frames)
     loads = errors["trimmed"][0] == 0 or errors["full"][0] == 0
     if loads:
-        spectra, flags, latency = run_frames(words, coef0, coef1, program, frames_by_n)
+        spectra, flags, latency = run_frames(words, coef0, coef1, rsz, program, frames_by_n)
     else:
         spectra = [np.zeros(N, dtype=np.int64) for _ in frames_by_n]
         flags = [False for _ in frames_by_n]

@@ -1,9 +1,10 @@
 """ubiety-spectra program packer: .prog field tables, instruction encoding, load-time validation
-(specification sections 4.1, 6.10, 7, 8 and 12), image and validator-vector writers.
+(specification sections 4.1, 4.10, 6.10, 7, 8 and 12), image and validator-vector writers.
 
 A field dict maps the .prog column names (usp_isa.FIELD_NAMES) to the raw field values of the
 word: 'cnt' holds the stored value count-1, 'aluimm' the 16-bit pattern, 'rsvd' the reserved
-bits. Missing keys are 0.
+bit. Missing keys are 0. RSZ, the rotating region size, is a property of the image (header
+word 1), not of a word: read_program returns it beside the rows, and the validator takes it.
 """
 
 import argparse
@@ -18,6 +19,7 @@ if __package__ in (None, ""):
 import usp_isa as isa  # noqa: E402
 
 _INT_RE = re.compile(r"^[+-]?(0[xX][0-9a-fA-F_]+|0[bB][01_]+|[0-9_]+)$")
+RSZ_DIRECTIVE = ".rsz"
 
 
 # ---------------------------------------------------------------- encode / decode
@@ -88,9 +90,12 @@ def _parse_cell(column, token):
     return value
 
 
-def parse_table_text(text, name="<table>"):
-    """Parse .prog text; return one field dict per instruction (all fields present)."""
+def read_program_text(text, name="<table>"):
+    """Parse .prog text; return (one field dict per instruction, RSZ of the '.rsz' line or 0).
+
+    RSZ is taken as written (0..63, the header field); the header check rejects more than 32."""
     columns = None
+    rsz = None
     rows = []
     for line_no, raw_line in enumerate(text.splitlines(), 1):
         line = raw_line.split("#", 1)[0].strip()
@@ -98,6 +103,17 @@ def parse_table_text(text, name="<table>"):
             continue
         tokens = line.split()
         where = "%s:%d" % (name, line_no)
+        if tokens[0] == RSZ_DIRECTIVE:
+            if columns is not None:
+                raise ValueError("%s: %s after the column line" % (where, RSZ_DIRECTIVE))
+            if rsz is not None:
+                raise ValueError("%s: second %s line" % (where, RSZ_DIRECTIVE))
+            value = _parse_int(tokens[1]) if len(tokens) == 2 else None
+            if value is None or not 0 <= value < (1 << isa.HDR_RSZ_W):
+                raise ValueError("%s: %s needs one number 0..%d" % (
+                    where, RSZ_DIRECTIVE, (1 << isa.HDR_RSZ_W) - 1))
+            rsz = value
+            continue
         if columns is None:
             for column in tokens:
                 if column not in isa.FIELDS:
@@ -118,18 +134,34 @@ def parse_table_text(text, name="<table>"):
         rows.append(row)
     if columns is None:
         raise ValueError("%s: no column line" % name)
-    return rows
+    return rows, (0 if rsz is None else rsz)
+
+
+def read_program(path):
+    """Parse a .prog field table file (specification section 12): (rows, RSZ)."""
+    with open(path, encoding="utf-8") as handle:
+        return read_program_text(handle.read(), str(path))
+
+
+def parse_table_text(text, name="<table>"):
+    """The rows of .prog text (read_program_text without the RSZ)."""
+    return read_program_text(text, name)[0]
 
 
 def parse_table(path):
-    """Parse a .prog field table file (specification section 12)."""
-    with open(path, encoding="utf-8") as handle:
-        return parse_table_text(handle.read(), str(path))
+    """The rows of a .prog file (read_program without the RSZ)."""
+    return read_program(path)[0]
 
 
 def assemble(text, name="<table>"):
-    """Parse .prog text and encode it: list of 160-bit words."""
-    return [encode(row) for row in parse_table_text(text, name)]
+    """Parse .prog text and encode it: list of 160-bit words (see assemble_program for RSZ)."""
+    return assemble_program(text, name)[0]
+
+
+def assemble_program(text, name="<table>"):
+    """Parse .prog text and encode it: (list of 160-bit words, RSZ)."""
+    rows, rsz = read_program_text(text, name)
+    return [encode(row) for row in rows], rsz
 
 
 def read_coef(path):
@@ -151,9 +183,15 @@ def read_coef(path):
 
 
 # ---------------------------------------------------------------- validation (section 8)
-def check_word(word, index, count, depth, top_end, link_mask):
+def rot_step_legal(step, rsz):
+    """Rule ROT: a non-zero step needs a rotating region larger than the step."""
+    return step == 0 or (rsz != 0 and step < rsz)
+
+
+def check_word(word, index, count, depth, top_end, link_mask, rsz=0):
     """Validation code of one instruction word for the loop-stack state the loader presents
-    (depth = active loops 0..2, top_end = end of the innermost active loop, 0 when none)."""
+    (depth = active loops 0..2, top_end = end of the innermost active loop, 0 when none) and
+    the image's RSZ (0..32)."""
     f = decode(word)
     # REG
     for port in range(isa.NRPORT):
@@ -187,6 +225,9 @@ def check_word(word, index, count, depth, top_end, link_mask):
         return isa.ERR_OP
     if f["seq"] == 3 or f["rsvd"] != 0:
         return isa.ERR_OP
+    # ROT
+    if not rot_step_legal(f["rstep"], rsz):
+        return isa.ERR_ROT
     # WCONF
     dests = [f["w%ddst" % w] for w in range(isa.NWPORT) if f["w%dsrc" % w] != isa.WSRC_NONE]
     if len(set(dests)) != len(dests):
@@ -206,18 +247,18 @@ def check_word(word, index, count, depth, top_end, link_mask):
     return isa.ERR_NONE
 
 
-def validate(words, link_mask):
+def validate(words, link_mask, rsz=0):
     """(error code, instruction index) of the first failing instruction, (0, 0) when good.
-    An instruction count outside 1..512 gives (ERR_HEADER, 0)."""
+    An instruction count outside 1..512 or an RSZ over 32 gives (ERR_HEADER, 0)."""
     count = len(words)
-    if not 1 <= count <= isa.IMEM_DEPTH:
+    if not 1 <= count <= isa.IMEM_DEPTH or not 0 <= rsz <= isa.RSZ_MAX:
         return (isa.ERR_HEADER, 0)
     stack = []
     for index, word in enumerate(words):
         while stack and stack[-1] < index:
             stack.pop()
         top_end = stack[-1] if stack else 0
-        code = check_word(word, index, count, len(stack), top_end, link_mask)
+        code = check_word(word, index, count, len(stack), top_end, link_mask, rsz)
         if code != isa.ERR_NONE:
             return (code, index)
         if field(word, "seq") == isa.SEQ_LOOP:
@@ -225,23 +266,39 @@ def validate(words, link_mask):
     return (isa.ERR_NONE, 0)
 
 
-def check_header(n_instr, n_coef0, n_coef1):
-    """0 when the header counts are legal, else ERR_HEADER."""
+def check_header(n_instr, n_coef0, n_coef1, rsz=0):
+    """0 when the header counts and RSZ are legal, else ERR_HEADER."""
     if not 1 <= n_instr <= isa.IMEM_DEPTH:
+        return isa.ERR_HEADER
+    if not 0 <= rsz <= isa.RSZ_MAX:
         return isa.ERR_HEADER
     if not 0 <= n_coef0 <= isa.COEF_DEPTH or not 0 <= n_coef1 <= isa.COEF_DEPTH:
         return isa.ERR_HEADER
     return isa.ERR_NONE
 
 
+def header_word1(rsz):
+    """Header word 1: version in bits 15:0, RSZ in bits 21:16."""
+    return isa.IMAGE_VERSION | (rsz << isa.HDR_RSZ_LSB)
+
+
+def header_rsz(word1):
+    """RSZ field of header word 1."""
+    return (word1 >> isa.HDR_RSZ_LSB) & ((1 << isa.HDR_RSZ_W) - 1)
+
+
 def check_header_words(header_words):
-    """Header rule on the four raw header words (magic, version, N, counts)."""
+    """Header rule on the four raw header words (magic, version and RSZ, N, counts)."""
     if len(header_words) != isa.HEADER_WORDS:
         return isa.ERR_HEADER
-    magic, version, n_instr, counts = header_words
-    if magic != isa.IMAGE_MAGIC or version != isa.IMAGE_VERSION:
+    magic, word1, n_instr, counts = header_words
+    if magic != isa.IMAGE_MAGIC:
         return isa.ERR_HEADER
-    return check_header(n_instr, counts & 0xFFFF, (counts >> 16) & 0xFFFF)
+    if word1 & ((1 << isa.HDR_VER_W) - 1) != isa.IMAGE_VERSION:
+        return isa.ERR_HEADER
+    if word1 >> (isa.HDR_RSZ_LSB + isa.HDR_RSZ_W):
+        return isa.ERR_HEADER
+    return check_header(n_instr, counts & 0xFFFF, (counts >> 16) & 0xFFFF, header_rsz(word1))
 
 
 def links_used(words):
@@ -300,11 +357,14 @@ def pack_raw(header_words, words, coef0, coef1):
     return image
 
 
-def pack(words, coef0, coef1):
-    """Image words: header, five words per instruction, MAC0 then MAC1 coefficients."""
+def pack(words, coef0, coef1, rsz=0):
+    """Image words: header (RSZ in word 1), five words per instruction, MAC0 then MAC1
+    coefficients."""
+    if not 0 <= rsz < (1 << isa.HDR_RSZ_W):
+        raise ValueError("RSZ %d does not fit the header field" % rsz)
     header = [
         isa.IMAGE_MAGIC,
-        isa.IMAGE_VERSION,
+        header_word1(rsz),
         len(words),
         (len(coef0) & 0xFFFF) | ((len(coef1) & 0xFFFF) << 16),
     ]
@@ -352,7 +412,15 @@ def _legal_word(rng, link_mask):
     f["aluop"] = rng.randrange(12)
     f["aluam"] = rng.randrange(3) if f["aluop"] in (isa.ALU_LD, isa.ALU_ST) else 0
     f["aluimm"] = rng.randrange(1 << 16)
+    f["rstep"] = 0 if rng.random() < 0.5 else rng.randrange(1, 1 << isa.F_ROT_W)
     return f
+
+
+def _legal_rsz(rng, step):
+    """An RSZ for which rot.step = step passes rule ROT (the edges drawn more often)."""
+    if step == 0:
+        return rng.choice([0, 0, 1, 2, 17, 19, 20, 31, 32, rng.randint(0, isa.RSZ_MAX)])
+    return rng.choice([step + 1, isa.RSZ_MAX, rng.randint(step + 1, isa.RSZ_MAX)])
 
 
 def _states(rng, count):
@@ -368,14 +436,17 @@ def _states(rng, count):
 
 
 def make_vectors(link_mask, seed):
-    """Validator vectors: (word, index, count, depth, top_end, expected code)."""
+    """Validator vectors: (word, index, count, depth, top_end, rsz, expected code). Unless a
+    vector names its RSZ, it gets one for which its rot.step is legal."""
     rng = random.Random(seed)
     vectors = []
 
-    def add(fields_or_word, index, count, depth=0, top_end=0):
+    def add(fields_or_word, index, count, depth=0, top_end=0, rsz=None):
         word = fields_or_word if isinstance(fields_or_word, int) else encode(fields_or_word)
-        code = check_word(word, index, count, depth, top_end, link_mask)
-        vectors.append((word, index, count, depth, top_end, code))
+        if rsz is None:
+            rsz = _legal_rsz(rng, field(word, "rstep"))
+        code = check_word(word, index, count, depth, top_end, link_mask, rsz)
+        vectors.append((word, index, count, depth, top_end, rsz, code))
 
     def base():
         return _legal_word(rng, link_mask)
@@ -523,44 +594,105 @@ def make_vectors(link_mask, seed):
                     f["seq"] = seq_op
                     f["end"] = rng.randrange(512)
                     add(f, index, count)
-    # random legal words and random words with one field corrupted
-    while len(vectors) < 2700:
+    # rotation: every step at the edge region sizes, both sides of step = RSZ at every size,
+    # RSZ 0 with every non-zero step
+    for rsz in (0, 1, 17, 20, 32):
+        for step in range(1 << isa.F_ROT_W):
+            f = base()
+            f["rstep"] = step
+            add(f, *mid_state(), rsz=rsz)
+    for rsz in range(isa.RSZ_MAX + 1):
+        for step in sorted({0, max(rsz - 1, 0), min(rsz, 31), min(rsz + 1, 31), 31}):
+            f = base()
+            f["rstep"] = step
+            add(f, *mid_state(), rsz=rsz)
+    # ROT against its neighbours in the priority order: REG, UNIT, LINK and OP win over it,
+    # it wins over WCONF, LOOP and END
+    def bad_step(f):
+        rsz = rng.choice([0, 1, 17, 20])
+        f["rstep"] = rng.choice([rsz, 31] if rsz else [1, 31])
+        return rsz
+
+    for _ in range(6):
+        for spoil in ("reg", "unit", "link", "op", "wconf", "loop", "end"):
+            f = base()
+            rsz = bad_step(f)
+            index, count, depth, top_end = mid_state()
+            if spoil == "reg":
+                f["ra%d" % rng.randrange(isa.NRPORT)] = rng.randint(32, 63)
+            elif spoil == "unit":
+                f[rng.choice(isa.FU_INPUT_NAMES)] = rng.randint(5, 7)
+            elif spoil == "link":
+                absent = [(fu_input, code) for fu_input in range(isa.NFUIN)
+                          for code in range(1, 5)
+                          if not (link_mask >> isa.read_link_bit(fu_input, code)) & 1]
+                if not absent:
+                    continue
+                fu_input, code = rng.choice(absent)
+                f[isa.FU_INPUT_NAMES[fu_input]] = code
+            elif spoil == "op":
+                f["rsvd"] = 1
+            elif spoil == "wconf":
+                f["w0src"] = isa.WSRC_MAC0
+                f["w1src"] = isa.WSRC_MAC1
+                f["w1dst"] = f["w0dst"]
+            elif spoil == "loop":
+                f["seq"] = isa.SEQ_LOOP
+                f["end"] = index + 1
+            else:
+                f["seq"] = isa.SEQ_END
+                index = min(index, count - 2)
+            add(f, index, count, depth, top_end, rsz=rsz)
+    # a step on the END word, the last of the program: illegal except at RSZ 32
+    for count in (1, 2, 35, 71, 512):
+        for rsz in (0, 1, 20, 32):
+            f = base()
+            f["seq"] = isa.SEQ_END
+            f["rstep"] = rng.choice([rsz, 31] if rsz < 32 else [rng.randrange(32)])
+            add(f, count - 1, count, rsz=rsz)
+    # random legal words and random words with one field corrupted, a quarter of them with
+    # an RSZ drawn regardless of the step
+    while len(vectors) < 3100:
         f = base()
         index, count, depth, top_end = mid_state()
         if rng.random() < 0.5:
             name = rng.choice(isa.FIELD_NAMES)
             f[name] = rng.randrange(1 << isa.FIELDS[name][1])
-        add(f, index, count, depth, top_end)
-    while len(vectors) < 3000:
+        rsz = rng.randint(0, isa.RSZ_MAX) if rng.random() < 0.25 else None
+        add(f, index, count, depth, top_end, rsz=rsz)
+    while len(vectors) < 3400:
         count = rng.randint(1, 512)
         index, depth, top_end = _states(rng, count)
-        add(rng.getrandbits(isa.INSTR_W), index, count, depth, top_end)
+        add(rng.getrandbits(isa.INSTR_W), index, count, depth, top_end,
+            rsz=rng.randint(0, isa.RSZ_MAX))
     return vectors
 
 
 def write_vectors(vectors, path):
+    """One vector a line: word (40 hex digits), index, count, depth, top_end, RSZ, code."""
     with open(path, "w", encoding="utf-8") as handle:
-        for word, index, count, depth, top_end, code in vectors:
-            handle.write("%040x %d %d %d %d %d\n" % (word, index, count, depth, top_end, code))
+        for word, index, count, depth, top_end, rsz, code in vectors:
+            handle.write("%040x %d %d %d %d %d %d\n" % (
+                word, index, count, depth, top_end, rsz, code))
 
 
 # ---------------------------------------------------------------- command line
 def _cmd_pack(args):
-    rows = parse_table(args.table)
+    rows, rsz = read_program(args.table)
     words = [encode(row) for row in rows]
     coef0 = read_coef(args.coef0) if args.coef0 else []
     coef1 = read_coef(args.coef1) if args.coef1 else []
     mask = read_link_mask(args.mask_file) if args.mask_file else isa.LINK_MASK_ALL
-    code = check_header(len(words), len(coef0), len(coef1))
+    code = check_header(len(words), len(coef0), len(coef1), rsz)
     index = 0
     if code == isa.ERR_NONE:
-        code, index = validate(words, mask)
+        code, index = validate(words, mask, rsz)
     print("code=%d index=%d" % (code, index))
     if code != isa.ERR_NONE and not args.no_check:
         print("%s: %s at instruction %d; image not written" % (
             args.table, isa.ERR_NAMES.get(code, "?"), index), file=sys.stderr)
         return 1
-    write_hex(pack(words, coef0, coef1), args.output)
+    write_hex(pack(words, coef0, coef1, rsz), args.output)
     return 0
 
 

@@ -1,16 +1,23 @@
-"""ubiety-spectra bit-true, cycle-accurate instruction-set simulator (specification 4.2-4.8).
+"""ubiety-spectra bit-true, cycle-accurate instruction-set simulator (specification 4.2-4.10).
 
 The exposed pipeline is simulated cycle by cycle: stage D (register reads, write-port moves,
 operand capture, pointer updates, coefficient address), MAC E1 (coefficient register), E2
 (product), E3 (accumulator), E4 (capture), ALU E1 (result, LD, ST). A move therefore gets
 exactly the value the hardware moves, old or new.
 
+Rotating region (4.10): the register file is kept physical. The engine's RSZ comes from the
+image header; RRB is cleared at the start of every frame, every register code q < RSZ of an
+instruction (read addresses and write destinations alike) names physical (q + RRB) mod RSZ,
+and the instruction's rot.step advances RRB after its own reads and moves. An image whose RSZ
+is over 32 fails validation (HEADER) and is simulated with a region of 32.
+
 Unknown state (registers, operand, product, accumulator and output registers, bank entries
 never written) is None. A use of it is reported in FrameResult.errors; it propagates as None
 through arithmetic, and a store of it writes 0.
 
 Program errors reported per frame:
-* a read of a register not written earlier in the same frame;
+* a read of a physical register not written earlier in the same frame, whatever logical
+  name reaches it;
 * a move of an FU output that holds no result of this frame, or that is moved again while a
   newer result of that FU is still in flight (issued fewer than 5 (MAC capture) or 2 (ALU
   result) instructions earlier, spec 4.4) -- the move meant the newer result;
@@ -90,7 +97,7 @@ class _Instr:
     """Pre-decoded instruction fields."""
 
     __slots__ = ("ra", "sel", "wsrc", "wdst", "mac", "aluop", "aluam", "aluimm", "seq", "cnt",
-                 "end", "word")
+                 "end", "rstep", "word")
 
     def __init__(self, word):
         f = usp_image.decode(word)
@@ -107,6 +114,7 @@ class _Instr:
         self.seq = f["seq"]
         self.cnt = f["cnt"]
         self.end = f["end"]
+        self.rstep = f["rstep"]
 
 
 class _Mac:
@@ -148,14 +156,20 @@ class _Log:
 
 
 class Engine:
-    """Architectural state of the engine, persistent across frames."""
+    """Architectural state of the engine, persistent across frames. rsz is the RSZ of the
+    image header (0: no rotation); rf is indexed by physical register."""
 
-    def __init__(self, instr_words, coef0, coef1, max_exec=1 << 21):
+    def __init__(self, instr_words, coef0, coef1, rsz=0, max_exec=1 << 21):
         self.words = list(instr_words)
         self.prog = [_Instr(w) for w in self.words]
         self.coefs = [[wrap16(c) for c in coef0], [wrap16(c) for c in coef1]]
         self.max_exec = max_exec
-        self.load_error = usp_image.validate(self.words, isa.LINK_MASK_ALL)
+        if not 0 <= rsz < (1 << isa.HDR_RSZ_W):
+            raise ValueError("RSZ %d does not fit the header field" % rsz)
+        self.rsz = rsz
+        self.region = min(rsz, isa.RSZ_MAX)
+        self.rrb = 0
+        self.load_error = usp_image.validate(self.words, isa.LINK_MASK_ALL, rsz)
         self.rf = [None] * isa.NREG
         self.macs = [_Mac(), _Mac()]
         self.alu_a = None
@@ -166,7 +180,14 @@ class Engine:
         self.obanks = [[None] * isa.FRAME_LEN, [None] * isa.FRAME_LEN]
         self.frame_count = 0
         self.keep_trace = False  # when set, run_frame records the executed PCs in last_trace
-        self.last_trace = []
+        self.last_trace = []  # and the RRB each executed instruction saw in last_rrb
+        self.last_rrb = []
+
+    def physical(self, code, rrb):
+        """Physical register of register code code under base rrb."""
+        if code < self.region:
+            return (code + rrb) % self.region
+        return code
 
     # ------------------------------------------------------------ sequencer
     def _sequence(self, log, n_exec_box):
@@ -253,6 +274,9 @@ class Engine:
         pos = -1
         seq_done = False
         trace = self.last_trace = []
+        rrb_trace = self.last_rrb = []
+        self.rrb = rrb = 0  # cleared at every frame start
+        region = self.region
         while True:
             pc = None
             if not seq_done:
@@ -263,6 +287,7 @@ class Engine:
                     pos += 1
                     if self.keep_trace:
                         trace.append(pc)
+                        rrb_trace.append(rrb)
             if pc is None and alu_pipe is None and macs[0].pipe == _EMPTY_PIPE and \
                     macs[1].pipe == _EMPTY_PIPE:
                 break
@@ -287,9 +312,14 @@ class Engine:
                             log.add(pos, pc, "read port %d names r%d" % (port, reg))
                             port_val[port] = None
                         else:
-                            if not written[reg]:
-                                log.add(pos, pc, "read of r%d not written in this frame" % reg)
-                            port_val[port] = rf[reg]
+                            phys = self.physical(reg, rrb)
+                            if not written[phys]:
+                                where = ""
+                                if reg < region:
+                                    where = " (logical r%d at RRB %d)" % (reg, rrb)
+                                log.add(pos, pc, "read of r%d not written in this frame%s" % (
+                                    phys, where))
+                            port_val[port] = rf[phys]
                     operand[fu_input] = (port_val[port],)
                 fu_outs = (macs[0].out, macs[1].out, self.alu_out)
                 moved_now = set()
@@ -319,6 +349,7 @@ class Engine:
                     if dst >= isa.NREG:
                         log.add(pos, pc, "write port %d names r%d" % (wport, dst))
                         continue
+                    dst = self.physical(dst, rrb)
                     if any(d == dst for d, _ in moves):
                         log.add(pos, pc, "two write ports to r%d" % dst)
                     moves.append((dst, fu_outs[fu]))
@@ -477,6 +508,10 @@ class Engine:
                     else:
                         self.st_ptr = ptr
                 alu_pipe = (pos, pc, op, addr, imm)
+            # the base step acts after this instruction's reads and moves
+            if instr.rstep and region:
+                rrb = (rrb + instr.rstep) % region
+                self.rrb = rrb
 
         n_stored = sum(stored)
         if n_stored < isa.FRAME_LEN:

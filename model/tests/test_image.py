@@ -1,5 +1,6 @@
-"""Packer tests: .prog parsing, encode/decode, the validation rules of specification section 8
-with their priority, header rules, image layout (section 7), link masks and the command line."""
+"""Packer tests: .prog parsing (with the .rsz line), encode/decode, the validation rules of
+specification section 8 with their priority (ROT included), header rules (RSZ included), image
+layout (section 7), link masks and the command line."""
 
 import os
 import random
@@ -17,8 +18,10 @@ TRIMMED_FILE = os.path.join(REPO, "rtl", "include", "trimmed", "usp_link_mask.vh
 FULL_FILE = os.path.join(REPO, "rtl", "include", "full", "usp_link_mask.vh")
 PACKER = os.path.join(REPO, "model", "usp_image.py")
 ALL_ONES = (1 << 33) - 1
-# links of the trimmed build, from the bit layout of section 4.9
-TRIMMED = (1 << 0) | (1 << 8) | (1 << 17) | (1 << 24) | (1 << 28) | (1 << 32)
+# links of the trimmed build, from the bit layout of section 4.9: MAC0.A<-P0, MAC1.A<-P0,
+# MAC1.A<-P2, ALU.A<-P1, WP0<-MAC0, WP1<-MAC1, WP2<-ALU
+TRIMMED = (1 << 0) | (1 << 8) | (1 << 10) | (1 << 17) | (1 << 24) | (1 << 28) | (1 << 32)
+BASE_LINKS = TRIMMED & ~(1 << 10)
 
 # A legal program using only trimmed links: nested loops, loads, products, stores, END.
 BASE_ROWS = [
@@ -114,13 +117,19 @@ def test_random_round_trip():
 
 def test_encode_matches_spec_bit_positions():
     word = im.encode({"ra3": 31, "alub": 4, "w2dst": 17, "m1imm": 0x3FF, "cnt": 1023,
-                      "rsvd": 0x21})
+                      "rstep": 0x15, "rsvd": 1})
     assert bits(word, 18, 6) == 31
     assert bits(word, 24 + 15, 3) == 4
     assert bits(word, 42 + 18 + 3, 6) == 17
     assert bits(word, 90 + 11, 10) == 0x3FF
     assert bits(word, 135, 10) == 1023
-    assert bits(word, 154, 6) == 0x21
+    assert bits(word, 154, 5) == 0x15
+    assert bits(word, 159, 1) == 1
+    assert im.encode({"rstep": 31}) == 31 << 154
+    with pytest.raises(ValueError):
+        im.encode({"rsvd": 2})
+    with pytest.raises(ValueError):
+        im.encode({"rstep": 32})
     with pytest.raises(ValueError):
         im.encode({"ra0": 64})
     with pytest.raises(ValueError):
@@ -154,6 +163,32 @@ def test_parse_errors_name_file_and_line(tmp_path, text, where):
     path.write_text(text)
     with pytest.raises(ValueError, match=re.escape(where)):
         im.parse_table(str(path))
+
+
+def test_rsz_line():
+    text = "# c\n.rsz 20\nra0 rstep\nr1 2\n- -\n"
+    rows, rsz = im.read_program_text(text)
+    assert rsz == 20 and len(rows) == 2 and rows[0]["rstep"] == 2
+    assert im.parse_table_text(text) == rows
+    assert im.assemble_program(text) == ([im.encode(r) for r in rows], 20)
+    assert im.read_program_text("ra0\nr1\n")[1] == 0  # no .rsz line: RSZ 0
+    assert im.read_program_text(".rsz 0x3f\nra0\nr1\n")[1] == 63  # written as given
+
+
+@pytest.mark.parametrize("text,where", [
+    ("ra0\n.rsz 20\nr1\n", "t.prog:2"),  # after the column line
+    (".rsz 20\n.rsz 8\nra0\nr1\n", "t.prog:2"),  # twice
+    (".rsz\nra0\nr1\n", "t.prog:1"),
+    (".rsz 64\nra0\nr1\n", "t.prog:1"),
+    (".rsz -1\nra0\nr1\n", "t.prog:1"),
+    (".rsz 2 3\nra0\nr1\n", "t.prog:1"),
+    ("ra0 rstep\nr1 32\n", "t.prog:2"),
+])
+def test_rsz_line_errors(tmp_path, text, where):
+    path = tmp_path / "t.prog"
+    path.write_text(text)
+    with pytest.raises(ValueError, match=re.escape(where)):
+        im.read_program(str(path))
 
 
 def test_read_coef(tmp_path):
@@ -217,7 +252,7 @@ def test_link_in_last_word_under_trimmed_mask_file(tmp_path):
     ({4: {"aluop": "ADD", "aluam": "PINC"}}, 4),
     ({4: {"aluop": "LDI", "aluam": "PSET"}}, 4),
     ({4: {"seq": "3"}}, 4),
-    ({8: {"rsvd": "32"}}, 8),
+    ({8: {"rsvd": "1"}}, 8),
 ])
 def test_op(tmp_path, changes, index):
     assert im.validate(words_of(tmp_path, corrupt(changes)), TRIMMED) == (isa.ERR_OP, index)
@@ -275,6 +310,39 @@ def test_end(tmp_path):
     assert im.validate(words_of(tmp_path, [{"seq": "NOP"}]), TRIMMED) == (isa.ERR_END, 0)
 
 
+@pytest.mark.parametrize("rsz,step,code", [
+    (0, 1, isa.ERR_ROT), (0, 31, isa.ERR_ROT), (0, 0, 0),
+    (1, 0, 0), (1, 1, isa.ERR_ROT), (1, 2, isa.ERR_ROT),
+    (17, 16, 0), (17, 17, isa.ERR_ROT), (17, 18, isa.ERR_ROT),
+    (20, 2, 0), (20, 19, 0), (20, 20, isa.ERR_ROT), (20, 31, isa.ERR_ROT),
+    (32, 1, 0), (32, 31, 0),
+])
+def test_rot(tmp_path, rsz, step, code):
+    words = words_of(tmp_path, corrupt({6: {"rstep": str(step)}}))
+    assert im.validate(words, TRIMMED, rsz) == ((code, 6) if code else (0, 0))
+
+
+def test_rot_every_size_and_step():
+    """Rule ROT over the whole (RSZ, step) plane, on a no-op word."""
+    for rsz in range(isa.RSZ_MAX + 1):
+        for step in range(32):
+            word = im.encode({"rstep": step})
+            legal = step == 0 or step < rsz
+            assert im.check_word(word, 1, 4, 0, 0, TRIMMED, rsz) == (0 if legal else isa.ERR_ROT)
+
+
+def test_rot_on_the_last_word(tmp_path):
+    words = words_of(tmp_path, corrupt({9: {"rstep": "20"}}))
+    assert im.validate(words, TRIMMED, 20) == (isa.ERR_ROT, 9)
+    assert im.validate(words, ALL_ONES, 20) == (isa.ERR_ROT, 9)
+    assert im.validate(words, ALL_ONES, 21) == (0, 0)
+
+
+def test_rsz_outside_the_header_range():
+    assert im.validate([im.encode({"seq": isa.SEQ_END})], ALL_ONES, 33) == (isa.ERR_HEADER, 0)
+    assert im.validate([im.encode({"seq": isa.SEQ_END})], ALL_ONES, 32) == (0, 0)
+
+
 @pytest.mark.parametrize("changes,expect", [
     ({5: {"ra0": "40", "m1b": "6"}}, (isa.ERR_REG, 5)),
     ({5: {"m1b": "6", "m0b": "P0"}}, (isa.ERR_UNIT, 5)),
@@ -285,9 +353,20 @@ def test_end(tmp_path):
     ({9: {"seq": "LOOP", "end": "12"}}, (isa.ERR_LOOP, 9)),
     ({2: {"seq": "END"}, 4: {"ra0": "33"}}, (isa.ERR_END, 2)),
     ({6: {"seq": "END"}, 4: {"ra0": "33"}}, (isa.ERR_REG, 4)),
+    # ROT sits between OP and WCONF
+    ({5: {"ra0": "40", "rstep": "31"}}, (isa.ERR_REG, 5)),
+    ({5: {"m1b": "6", "rstep": "31"}}, (isa.ERR_UNIT, 5)),
+    ({5: {"m0b": "P0", "rstep": "31"}}, (isa.ERR_LINK, 5)),
+    ({8: {"rsvd": "1", "rstep": "31"}}, (isa.ERR_OP, 8)),
+    ({8: {"m0ptr": "3", "rstep": "20"}}, (isa.ERR_OP, 8)),
+    ({8: {"w1dst": "r4", "rstep": "20"}}, (isa.ERR_ROT, 8)),
+    ({3: {"end": "5", "rstep": "25"}}, (isa.ERR_ROT, 3)),
+    ({2: {"seq": "END", "rstep": "20"}}, (isa.ERR_ROT, 2)),
+    ({2: {"rstep": "21"}, 4: {"ra0": "33"}}, (isa.ERR_ROT, 2)),
+    ({4: {"rstep": "21"}, 2: {"rsvd": "1"}}, (isa.ERR_OP, 2)),
 ])
 def test_priority(tmp_path, changes, expect):
-    assert im.validate(words_of(tmp_path, corrupt(changes)), TRIMMED) == expect
+    assert im.validate(words_of(tmp_path, corrupt(changes)), TRIMMED, 20) == expect
 
 
 def test_check_word_direct():
@@ -320,6 +399,22 @@ def test_check_header():
     assert im.validate([], ALL_ONES) == (isa.ERR_HEADER, 0)
 
 
+def test_check_header_rsz():
+    """Word 1: version in bits 15:0, RSZ 0..32 in bits 21:16, bits 31:22 zero."""
+    for rsz in range(33):
+        assert im.check_header_words([0x55535043, 1 | (rsz << 16), 3, 0]) == 0
+        assert im.check_header(3, 0, 0, rsz) == 0
+    for rsz in (33, 34, 48, 63):
+        assert im.check_header_words([0x55535043, 1 | (rsz << 16), 3, 0]) == isa.ERR_HEADER
+        assert im.check_header(3, 0, 0, rsz) == isa.ERR_HEADER
+    for bit in range(22, 32):
+        word1 = 1 | (20 << 16) | (1 << bit)
+        assert im.check_header_words([0x55535043, word1, 3, 0]) == isa.ERR_HEADER
+    # the version is all 16 low bits: an RSZ bit never reads as a version
+    assert im.check_header_words([0x55535043, 0 | (1 << 16), 3, 0]) == isa.ERR_HEADER
+    assert im.header_word1(20) == 0x00140001 and im.header_rsz(0x00140001) == 20
+
+
 def test_pack_layout():
     rng = random.Random(3)
     words = [rng.getrandbits(160) for _ in range(3)]
@@ -335,6 +430,10 @@ def test_pack_layout():
     assert image[base + 1] == 0x00000003  # odd count: high half of the last word is 0
     assert image[base + 2] == 0x0005FFFC  # MAC1 starts on a fresh word
     assert len(image) == base + 3
+    assert im.pack(words, coef0, coef1, 20)[:4] == [0x55535043, 0x00140001, 3, 3 | (2 << 16)]
+    assert im.pack(words, [], [], 32)[1] == 0x00200001
+    with pytest.raises(ValueError):
+        im.pack(words, [], [], 64)
     raw = im.pack_raw([0xDEADBEEF, 9, 0, 0], words[:1], [], [7])
     assert raw == [0xDEADBEEF, 9, 0, 0] + [(words[0] >> (32 * k)) & 0xFFFFFFFF
                                            for k in range(5)] + [7]
@@ -349,7 +448,7 @@ def test_write_hex(tmp_path):
 
 # ---------------------------------------------------------------- links
 def test_links_used(tmp_path):
-    assert im.links_used(words_of(tmp_path, BASE_ROWS)) == TRIMMED
+    assert im.links_used(words_of(tmp_path, BASE_ROWS)) == BASE_LINKS
     # each read link and each write link alone
     for fu_input, name in enumerate(isa.FU_INPUT_NAMES):
         for code in range(1, 5):
@@ -391,6 +490,17 @@ def test_cli_pack(tmp_path):
     image = im.read_hex(str(out))
     assert image[:4] == [0x55535043, 1, 10, 3]
     assert image[-2:] == [0xFFFA0005, 0x00000007]
+    rotating = tmp_path / "rot.prog"
+    rotating.write_text(".rsz 20\n" + render(corrupt({6: {"rstep": "19"}})))
+    proc = run_packer("pack", str(rotating), "-o", str(out))
+    assert proc.returncode == 0, proc.stderr
+    assert im.read_hex(str(out))[:4] == [0x55535043, 0x00140001, 10, 0]
+    rotating.write_text(".rsz 19\n" + render(corrupt({6: {"rstep": "19"}})))
+    proc = run_packer("pack", str(rotating), "-o", str(out))
+    assert proc.returncode == 1 and proc.stdout.strip() == "code=11 index=6"
+    rotating.write_text(".rsz 33\n" + render(BASE_ROWS))
+    proc = run_packer("pack", str(rotating), "-o", str(out))
+    assert proc.returncode == 1 and proc.stdout.strip() == "code=2 index=0"
     bad = tmp_path / "bad.prog"
     bad.write_text(render(corrupt({5: {"m0b": "P0"}})))
     out_bad = tmp_path / "bad.hex"
@@ -410,19 +520,31 @@ def test_cli_vectors(tmp_path):
     proc = run_packer("vectors", "--mask-file", TRIMMED_FILE, "--seed", "5", "-o", str(out))
     assert proc.returncode == 0, proc.stderr
     lines = out.read_text().splitlines()
-    assert 2900 <= len(lines) <= 3300
+    assert len(lines) == 3400
     codes = set()
+    rot_cases = set()
     for line in lines:
         parts = line.split()
-        assert len(parts) == 6 and len(parts[0]) == 40
+        assert len(parts) == 7 and len(parts[0]) == 40
         word = int(parts[0], 16)
-        index, count, depth, top_end, code = (int(p) for p in parts[1:])
-        assert 0 <= index < count <= 512 and 0 <= depth <= 2
+        index, count, depth, top_end, rsz, code = (int(p) for p in parts[1:])
+        assert 0 <= index < count <= 512 and 0 <= depth <= 2 and 0 <= rsz <= 32
         assert (depth == 0 and top_end == 0) or index <= top_end <= count - 2
+        assert im.check_word(word, index, count, depth, top_end, TRIMMED, rsz) == code
         codes.add(code)
         if depth == 0 and count == 1 and index == 0:
-            assert im.validate([word], TRIMMED)[0] == code
-    assert codes == {0, 4, 5, 6, 7, 8, 9, 10}
+            assert im.validate([word], TRIMMED, rsz)[0] == code
+        step = bits(word, 154, 5)
+        if code == isa.ERR_ROT:
+            rot_cases.add((rsz, "zero" if rsz == 0 else "equal" if step == rsz else "over"))
+        elif code == 0 and step:
+            rot_cases.add((rsz, "legal"))
+    assert codes == {0, 4, 5, 6, 7, 8, 9, 10, 11}
+    for rsz in range(1, 32):  # step = RSZ at every size; a step over RSZ up to 30
+        assert (rsz, "equal") in rot_cases and (rsz == 31 or (rsz, "over") in rot_cases)
+    for rsz in (17, 20, 32):
+        assert (rsz, "legal") in rot_cases
+    assert (0, "zero") in rot_cases
     # same seed, same vectors
     again = tmp_path / "again.txt"
     run_packer("vectors", "--mask-file", TRIMMED_FILE, "--seed", "5", "-o", str(again))

@@ -1,6 +1,7 @@
 """Instruction-set simulator tests: small hand-scheduled programs for every ALU op, LD/ST
-addressing, MAC modes, capture shifts and saturation, pointer control, latencies, loops and
-error reports. Expected values come from formulas written here from the specification."""
+addressing, MAC modes, capture shifts and saturation, pointer control, latencies, loops, the
+rotating register region and error reports. Expected values come from formulas written here
+from the specification."""
 
 import random
 
@@ -28,10 +29,13 @@ def clamp(value, low=MIN16, high=MAX16):
 
 
 class Prog:
-    """Instruction rows by executed-order position; END goes after the last row."""
+    """Instruction rows by executed-order position; END goes after the last row. rsz is the
+    image's RSZ; step_all, when set, is the rot.step of every row."""
 
-    def __init__(self):
+    def __init__(self, rsz=0, step_all=0):
         self.rows = {}
+        self.rsz = rsz
+        self.step_all = step_all
 
     def at(self, pos, **fields):
         row = self.rows.setdefault(pos, {})
@@ -51,9 +55,13 @@ class Prog:
 
     def text(self):
         last = max(self.rows) + 1
-        rows = [self.rows.get(pos, {}) for pos in range(last)] + [{"seq": "END"}]
+        rows = [dict(self.rows.get(pos, {})) for pos in range(last)] + [{"seq": "END"}]
+        if self.step_all:
+            for row in rows:
+                row.setdefault("rstep", str(self.step_all))
         columns = sorted({c for r in rows for c in r})
-        lines = [" ".join(columns)]
+        lines = [".rsz %d" % self.rsz] if self.rsz else []
+        lines.append(" ".join(columns))
         for row in rows:
             lines.append(" ".join(row.get(c, "-") for c in columns))
         return "\n".join(lines) + "\n"
@@ -66,10 +74,13 @@ def program_errors(result):
     return [e for e in result.errors if "outputs; locations" not in e]
 
 
-def run(prog, frame=None, coef0=(), coef1=(), bad=False, clean=True):
-    words = prog.words() if isinstance(prog, Prog) else prog
-    assert im.validate(words, MASK_ALL) == (0, 0)
-    engine = iss.Engine(words, list(coef0), list(coef1))
+def run(prog, frame=None, coef0=(), coef1=(), bad=False, clean=True, rsz=0):
+    if isinstance(prog, Prog):
+        words, rsz = im.assemble_program(prog.text())
+    else:
+        words = prog
+    assert im.validate(words, MASK_ALL, rsz) == (0, 0)
+    engine = iss.Engine(words, list(coef0), list(coef1), rsz)
     result = engine.run_frame(frame if frame is not None else [0] * 32, bad)
     assert engine.static_L() == result.L
     if clean:
@@ -336,42 +347,50 @@ def test_accumulator_persists_across_frames():
 
 
 # ---------------------------------------------------------------- latencies
-def test_mac_latency_distance_4_old_5_new():
+# The latency checks do not depend on rotation: the same programs on static registers above a
+# region of 20 that steps by 3 in every instruction give the same values and reports.
+ROTATION_VARIANTS = [(0, 0, 0), (20, 3, 20)]
+
+
+@pytest.mark.parametrize("rsz,step,base", ROTATION_VARIANTS)
+def test_mac_latency_distance_4_old_5_new(rsz, step, base):
     coef = [1111, -2222]
-    p = Prog().load(0, 1, 1)
-    p.at(3, ra0="r1", m0a="P0", m0acc="START", m0ptr="SET", m0imm=0, m0cap=1)
-    p.at(8, w0src="MAC0", w0dst="r2")  # distance 5: first result
+    p = Prog(rsz, step).load(0, base + 1, 1)
+    p.at(3, ra0="r%d" % (base + 1), m0a="P0", m0acc="START", m0ptr="SET", m0imm=0, m0cap=1)
+    p.at(8, w0src="MAC0", w0dst="r%d" % (base + 2))  # distance 5: first result
     p.at(9, m0acc="START", m0ptr="SET", m0imm=1, m0cap=1)
-    p.at(13, w0src="MAC0", w0dst="r3")  # distance 4: still the first result
-    p.at(14, w0src="MAC0", w0dst="r4")  # distance 5: the second result
+    p.at(13, w0src="MAC0", w0dst="r%d" % (base + 3))  # distance 4: still the first result
+    p.at(14, w0src="MAC0", w0dst="r%d" % (base + 4))  # distance 5: the second result
     for k, reg in enumerate((2, 3, 4)):
-        p.store(15 + k, reg, k)
+        p.store(15 + k, base + reg, k)
     _, result = run(p, coef0=coef, clean=False)
     assert result.out[:3] == [1111, 1111, -2222]
     errors = program_errors(result)
     assert len(errors) == 1 and "exec 13" in errors[0] and "MAC0" in errors[0]
 
 
-def test_mac_move_before_first_result_is_reported():
-    p = Prog().load(0, 1, 1)
-    p.at(3, ra0="r1", m1a="P0", m1acc="START", m1ptr="SET", m1imm=0, m1cap=1)
-    p.at(7, w1src="MAC1", w1dst="r2")  # distance 4: nothing of this frame has landed
-    p.store(8, 2, 0)
+@pytest.mark.parametrize("rsz,step,base", ROTATION_VARIANTS)
+def test_mac_move_before_first_result_is_reported(rsz, step, base):
+    p = Prog(rsz, step).load(0, base + 1, 1)
+    p.at(3, ra0="r%d" % (base + 1), m1a="P0", m1acc="START", m1ptr="SET", m1imm=0, m1cap=1)
+    p.at(7, w1src="MAC1", w1dst="r%d" % (base + 2))  # distance 4: nothing has landed
+    p.store(8, base + 2, 0)
     _, result = run(p, coef1=[5], clean=False)
     errors = program_errors(result)
     assert any("exec 7" in e and "MAC1" in e for e in errors)
 
 
-def test_alu_latency_distance_1_old_2_new():
-    p = Prog().load(0, 1, 4321)
+@pytest.mark.parametrize("rsz,step,base", ROTATION_VARIANTS)
+def test_alu_latency_distance_1_old_2_new(rsz, step, base):
+    p = Prog(rsz, step).load(0, base + 1, 4321)
     p.at(3, aluop="LDI", aluimm=-77)
-    p.at(4, w2src="ALU", w2dst="r2")  # distance 1: old value
-    p.at(5, w2src="ALU", w2dst="r3")  # distance 2: new value
-    p.store(6, 1, 0)
-    p.store(7, 2, 1)
-    p.store(8, 3, 2)
-    p.at(9, w2src="ALU", w2dst="r4")  # ST leaves the output register
-    p.store(10, 4, 3)
+    p.at(4, w2src="ALU", w2dst="r%d" % (base + 2))  # distance 1: old value
+    p.at(5, w2src="ALU", w2dst="r%d" % (base + 3))  # distance 2: new value
+    p.store(6, base + 1, 0)
+    p.store(7, base + 2, 1)
+    p.store(8, base + 3, 2)
+    p.at(9, w2src="ALU", w2dst="r%d" % (base + 4))  # ST leaves the output register
+    p.store(10, base + 4, 3)
     _, result = run(p, clean=False)
     assert result.out[:4] == [4321, 4321, -77, -77]
     errors = program_errors(result)
@@ -475,3 +494,184 @@ def test_unknown_operand_is_reported():
     p.store(3, 1, 0)
     _, result = run(p, clean=False)
     assert any("unknown operand" in e for e in result.errors)
+
+
+# ---------------------------------------------------------------- rotating register region
+def physical(code, rrb, rsz):
+    """Section 4.10: code q < RSZ names (q + RRB) mod RSZ, the others themselves."""
+    return (code + rrb) % rsz if code < rsz else code
+
+
+def legal_steps(rsz):
+    return [0] if rsz <= 1 else list(range(rsz))
+
+
+def engine_of(prog):
+    words, rsz = im.assemble_program(prog.text())
+    return iss.Engine(words, [], [], rsz)
+
+
+@pytest.mark.parametrize("rsz", [0, 1, 17, 20, 32])
+@pytest.mark.parametrize("seed", [1, 2, 3])
+def test_rotation_moves_and_reads(rsz, seed):
+    """Random register names and steps: 24 values moved in, 32 read back and stored, against
+    a physical register file and base kept here by the rule of section 4.10."""
+    rng = random.Random(1000 * rsz + seed)
+    p = Prog(rsz)
+    n_loads, first_store = 24, 26
+    steps = {}
+    for pos in range(first_store + 32):
+        step = rng.choice(legal_steps(rsz)) if rng.random() < 0.6 else 0
+        if step:
+            p.at(pos, rstep=step)
+        steps[pos] = step
+    rrb_at = [0]
+    for pos in range(first_store + 32):
+        rrb_at.append(physical(0, rrb_at[-1] + steps[pos], rsz) if rsz else 0)
+    rf = {}
+    values = [wrap16(977 * k - 12000) for k in range(n_loads)]
+    for k in range(n_loads):
+        p.at(k, aluop="LDI", aluimm=values[k])
+        dst = rng.randrange(32)
+        p.at(k + 2, w2src="ALU", w2dst="r%d" % dst)
+        rf[physical(dst, rrb_at[k + 2], rsz)] = values[k]
+    expect = []
+    for addr in range(32):
+        pos = first_store + addr
+        readable = [q for q in range(32) if physical(q, rrb_at[pos], rsz) in rf]
+        code = rng.choice(readable)
+        p.at(pos, ra1="r%d" % code, alua="P1", aluop="ST", aluimm=addr)
+        expect.append(rf[physical(code, rrb_at[pos], rsz)])
+    engine = engine_of(p)
+    engine.keep_trace = True
+    result = engine.run_frame([0] * 32)
+    assert result.errors == []
+    assert result.out == expect
+    assert {reg: engine.rf[reg] for reg in rf} == rf
+    assert engine.last_rrb == rrb_at  # every instruction, END included (its step is 0)
+    assert engine.rrb == rrb_at[-1]
+
+
+def test_rrb_wraps_modulo_rsz():
+    """A loop stepping by 2 over RSZ 20 wraps the base (0, 2, .. 18, 0, ..); RSZ 17 stepping
+    by 16 walks it backwards (0, 16, 15, ..)."""
+    for rsz, step, count in ((20, 2, 16), (17, 16, 40), (32, 31, 40)):
+        p = Prog(rsz)
+        p.at(0, seq="LOOP", cnt=count, end=3)
+        p.at(3, rstep=step)
+        engine = engine_of(p)
+        engine.keep_trace = True
+        engine.run_frame([0] * 32)
+        # executed order: LOOP, then count x (1, 2, 3), then END
+        body_rrb = [engine.last_rrb[1 + 3 * k] for k in range(count)]
+        assert body_rrb == [(k * step) % rsz for k in range(count)]
+        assert engine.rrb == (count * step) % rsz
+        assert engine.last_rrb[-1] == engine.rrb  # END sees the final base
+
+
+def test_step_acts_after_its_own_instruction():
+    """The stepping instruction reads and writes with the old base, the next one with the new."""
+    p = Prog(20)
+    p.at(0, aluop="LDI", aluimm=111)
+    p.at(1, aluop="LDI", aluimm=222)
+    p.at(2, w2src="ALU", w2dst="r0", rstep=3)  # old base 0: physical r0
+    p.at(3, w2src="ALU", w2dst="r0")  # new base 3: physical r3
+    p.at(4, ra1="r17", alua="P1", aluop="ST", aluimm=0, rstep=17)  # base 3: r17 -> r0
+    p.at(5, ra1="r0", alua="P1", aluop="ST", aluimm=1)  # base 0 again: r0 -> r0
+    p.at(6, ra1="r3", alua="P1", aluop="ST", aluimm=2)  # r3 -> r3
+    p.at(7, ra1="r25", ra2="r0", alua="P1", aluop="ST", aluimm=3, rstep=19)
+    p.at(8, ra1="r1", alua="P1", aluop="ST", aluimm=4)  # base 19: r1 -> r0
+    p.load(9, 25, 555)  # static register, any base
+    p.at(9, rstep=5)
+    p.store(12, 25, 5)
+    p.store(13, 25, 6)
+    p.at(13, ra2="r5", alub="P2", rstep=0)  # base 4: r5 -> r9, read nothing from B
+    engine, result = run(p, clean=False)
+    assert engine.rf[0] == 111 and engine.rf[3] == 222
+    assert result.out[:3] == [111, 111, 222]
+    assert result.out[4] == 111 and result.out[5] == 555
+    errors = program_errors(result)
+    # r25 is read at 7 before 11 writes it; r9 (logical r5 at base 4) is never written
+    assert len(errors) == 3
+    assert "exec 7" in errors[0] and "read of r25 not written in this frame" in errors[0]
+    assert errors[0].endswith("frame")  # a static register has no logical name to report
+    assert "exec 7" in errors[1] and "store of an unknown value" in errors[1]
+    assert "exec 13" in errors[2] and "read of r9 not written" in errors[2]
+    assert "logical r5 at RRB 4" in errors[2]
+
+
+def test_frame_start_clears_rrb():
+    """Every frame starts at RRB 0: the same names reach the same physical registers."""
+    p = Prog(20)
+    p.load(0, 0, 0)  # LDI at 0, move to logical r0 at 2 (base 0: physical r0)
+    p.at(1, aluop="LD", aluam="IMM", aluimm=0)
+    p.at(2, rstep=7)
+    p.at(3, w2src="ALU", w2dst="r0")  # base 7: physical r7
+    p.store(4, 13, 0)  # logical r13 at base 7: physical r0
+    p.store(5, 0, 1)  # physical r7
+    engine = engine_of(p)
+    engine.keep_trace = True
+    for frame_no in range(3):
+        sample = 100 * frame_no + 1
+        result = engine.run_frame([sample] + [0] * 31)
+        assert program_errors(result) == []
+        assert engine.last_rrb == [0, 0, 0, 7, 7, 7, 7]
+        assert engine.rrb == 7
+        assert result.out[:2] == [0, sample]
+        assert engine.rf[0] == 0 and engine.rf[7] == sample
+
+
+def test_unwritten_physical_register_through_rotated_name():
+    """A write through one name and a read through another that reaches the same physical
+    register is no error; a name that reaches a physical register not written is reported,
+    in every frame, even when an earlier frame wrote it."""
+    p = Prog(20)
+    p.load(0, 4, 321)  # logical r4 at base 0: physical r4
+    p.at(3, rstep=6)
+    p.store(4, 18, 0)  # logical r18 at base 6: physical r4, written
+    p.store(5, 4, 1)  # logical r4 at base 6: physical r10, never written
+    p.load(6, 15, 7)  # logical r15 at base 6: physical r1
+    p.store(9, 15, 2)
+    engine = engine_of(p)
+    for _ in range(2):
+        result = engine.run_frame([0] * 32)
+        errors = program_errors(result)
+        assert result.out[:3] == [321, 0, 7]
+        assert len(errors) == 2
+        assert "exec 5" in errors[0]
+        assert "read of r10 not written in this frame (logical r4 at RRB 6)" in errors[0]
+        assert "store of an unknown value" in errors[1]
+    engine.rf[10] = 99  # written by an earlier program: the hardware reads it, still reported
+    result = engine.run_frame([0] * 32)
+    assert result.out[1] == 99
+    assert any("read of r10 not written" in e for e in program_errors(result))
+
+
+def test_rsz_one_and_static_registers():
+    """RSZ 1 rotates r0 onto itself; registers at or above RSZ never move."""
+    p = Prog(1)
+    p.load(0, 0, 5)
+    p.load(1, 1, 6)
+    p.store(4, 0, 0)
+    p.store(5, 1, 1)
+    engine, result = run(p)
+    assert result.out[:2] == [5, 6] and engine.rf[0] == 5 and engine.rf[1] == 6
+
+
+@pytest.mark.parametrize("rsz,step", [(0, 1), (1, 1), (20, 20), (20, 31)])
+def test_illegal_step_is_reported(rsz, step):
+    p = Prog(rsz)
+    p.at(0, aluop="NOP")
+    p.at(1, rstep=step)
+    words, _ = im.assemble_program(p.text())
+    assert im.validate(words, MASK_ALL, rsz) == (11, 1)
+    result = iss.Engine(words, [], [], rsz).run_frame([0] * 32)
+    assert any("fails validation: ROT at instruction 1" in e for e in result.errors)
+
+
+def test_rsz_over_32_is_a_header_error():
+    words = im.assemble("seq\nEND\n")
+    engine = iss.Engine(words, [], [], 33)
+    assert engine.load_error == (2, 0)
+    with pytest.raises(ValueError):
+        iss.Engine(words, [], [], 64)

@@ -1,9 +1,10 @@
 """Checks the shipped DCT-II and FIR programs against their integer models.
 
 The instruction-set simulator runs the program tables of tests/cases/ over seeded frames and
-must match model/usp_math.py bit for bit, without program errors; the DCT model is checked
-against scipy.fft.dct (the independent reference), and the link mask, the latency, the
-coefficient files and the top-level case generator are checked against the tables.
+must match model/usp_math.py bit for bit, without program errors; the DCT is checked against
+scipy.fft.dct and the FIR against scipy.signal.lfilter (the independent references), and the
+link mask, the latency, the coefficient files and the top-level case generator are checked
+against the tables.
 """
 
 import os
@@ -11,7 +12,7 @@ import sys
 
 import numpy as np
 import pytest
-from scipy import fft
+from scipy import fft, signal
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 MODEL = os.path.dirname(HERE)
@@ -27,7 +28,8 @@ import usp_iss  # noqa: E402
 import usp_math  # noqa: E402
 
 N = usp_math.FRAME_LEN
-L_MAX = 600
+L_TARGET = {"dct": 600, "fir": 320}  # the requirements' latency targets
+L_SPEC = {"dct": 559, "fir": 283}  # the figures stated in the specification, section 12
 DCT_ISS_FRAMES = 2000
 FIR_ISS_FRAMES = 400
 
@@ -75,9 +77,9 @@ def random_frames(rng, count):
     return out
 
 
-def run_iss(words, coef0, coef1, frames):
+def run_iss(words, coef0, coef1, rsz, frames):
     """Runs the frames on one engine; returns (outputs M x 32, sat flags, L values, errors)."""
-    engine = usp_iss.Engine(words, coef0, coef1)
+    engine = usp_iss.Engine(words, coef0, coef1, rsz)
     outs = np.empty((len(frames), N), dtype=np.int64)
     sats = np.empty(len(frames), dtype=bool)
     lats = set()
@@ -105,6 +107,11 @@ def test_dct_iss_matches_model():
     assert bad.size == 0, "frame %d: ISS %s, model %s" % (bad[0], outs[bad[0]], want[bad[0]])
     assert not sats.any(), "the DCT capture never saturates"
     assert len(lats) == 1
+    # the ISS outputs themselves against the independent reference
+    ref = fft.dct(frames.astype(np.float64), type=2, axis=-1) / 64.0
+    err = np.abs(outs - ref).max()
+    print("DCT ISS vs scipy.fft.dct / 64: max error %.3f LSB" % err)
+    assert err <= 2.0
 
 
 def test_dct_minus_one_row0_fits():
@@ -159,6 +166,43 @@ def test_fir_iss_matches_model():
     assert len(lats) == 1
 
 
+def lfilter_reference(frames, taps):
+    """sat16(floor(lfilter(h, 1, x) / 2^15)) per frame, with the saturation flags. The sums of
+    16 products of 16-bit integers are exact in double precision."""
+    acc = signal.lfilter(np.asarray(taps, dtype=np.float64), [1.0],
+                         frames.astype(np.float64), axis=-1)
+    assert np.all(acc == np.round(acc)) and np.abs(acc).max() < 2.0 ** 52
+    raw = np.floor(acc / 32768.0).astype(np.int64)
+    out = np.clip(raw, -32768, 32767)
+    return out, np.any(out != raw, axis=-1)
+
+
+def test_fir_iss_matches_lfilter():
+    """The FIR program on the ISS against scipy.signal.lfilter, bit-exact with the floor and
+    sat16 of section 11 (x[m < 0] = 0 is lfilter's zero initial state)."""
+    taps = usp_cases.fir_taps()
+    frames = fir_frames(np.random.default_rng(4242), taps, FIR_ISS_FRAMES)
+    frames = np.concatenate([frames, np.random.default_rng(1).integers(-32768, 32768, (200, N))])
+    outs, sats, _, errors = run_iss(*program("fir"), frames)
+    assert not errors, "ISS program errors: %s" % errors[:3]
+    want, want_sat = lfilter_reference(frames, taps)
+    bad = np.nonzero(np.any(outs != want, axis=1))[0]
+    assert bad.size == 0, "frame %d: ISS %s, lfilter %s" % (bad[0], outs[bad[0]], want[bad[0]])
+    assert np.array_equal(sats, want_sat)
+    assert want_sat.sum() >= 6 and (~want_sat).sum() > 0
+    print("FIR ISS vs scipy.signal.lfilter: %d frames bit-exact, %d saturating" % (
+        len(frames), want_sat.sum()))
+
+
+def test_fir_model_matches_lfilter():
+    taps = usp_cases.fir_taps()
+    rng = np.random.default_rng(8)
+    frames = np.concatenate([fir_frames(rng, taps, 2000), rng.integers(-32768, 32768, (5000, N))])
+    got, got_sat = usp_math.fir_model(frames, taps)
+    want, want_sat = lfilter_reference(frames, taps)
+    assert np.array_equal(got, want) and np.array_equal(got_sat, want_sat)
+
+
 def test_fir_model_definition():
     """fir_model against a direct loop over the definition of section 11."""
     taps = usp_cases.fir_taps()
@@ -183,13 +227,19 @@ def test_fir_taps_are_the_design():
 # ------------------------------------------------------------------ static properties
 @pytest.mark.parametrize("name", ["dct", "fir"])
 def test_latency(name):
-    words, coef0, coef1 = program(name)
-    engine = usp_iss.Engine(words, coef0, coef1)
+    engine = usp_iss.Engine(*program(name))
     res = engine.run_frame([0] * N)
-    print("%s: L = %d (n_exec %d)" % (name, res.L, res.n_exec))
+    print("%s: L = %d (n_exec %d), target %d" % (name, res.L, res.n_exec, L_TARGET[name]))
     assert res.L == res.n_exec + 8
     assert res.L == engine.static_L()
-    assert res.L <= L_MAX
+    assert res.L <= L_TARGET[name]
+    assert res.L == L_SPEC[name]
+
+
+def test_region_sizes():
+    """The DCT runs without rotation; the FIR rotates r0..r19 and keeps static registers."""
+    assert program("dct")[3] == 0
+    assert program("fir")[3] == 20
 
 
 @pytest.mark.parametrize("name", ["dct", "fir"])
@@ -207,14 +257,24 @@ def test_bad_frame_gives_zero(name):
 
 @pytest.mark.parametrize("name", ["dct", "fir"])
 def test_validate_both_masks(name):
-    words, _, _ = program(name)
-    assert tuple(usp_image.validate(words, usp_cases.trimmed_mask())) == (0, 0)
-    assert tuple(usp_image.validate(words, usp_cases.FULL_MASK)) == (0, 0)
+    words, _, _, rsz = program(name)
+    assert tuple(usp_image.validate(words, usp_cases.trimmed_mask(), rsz)) == (0, 0)
+    assert tuple(usp_image.validate(words, usp_cases.FULL_MASK, rsz)) == (0, 0)
 
 
 def test_trimmed_mask_is_the_union():
     used = usp_image.links_used(program("dct")[0]) | usp_image.links_used(program("fir")[0])
     assert used == usp_cases.trimmed_mask()
+
+
+def test_each_program_uses_a_strict_subset_of_the_union():
+    dct = usp_image.links_used(program("dct")[0])
+    fir = usp_image.links_used(program("fir")[0])
+    union = usp_cases.trimmed_mask()
+    print("links: DCT %#x, FIR %#x, union %#x (%d links)" % (
+        dct, fir, union, bin(union).count("1")))
+    for used in (dct, fir):
+        assert used & ~union == 0 and used != union
 
 
 def test_coefficient_files_are_generated():
@@ -226,13 +286,13 @@ def test_coefficient_files_are_generated():
 
 
 def test_coefficient_layout():
-    """MAC0 address 32j + n is row 2j, MAC1 row 2j+1 (the schedule of the programs)."""
-    dct0, dct1 = program("dct")[1:]
+    """DCT: MAC0 address 32j + n is row 2j, MAC1 row 2j+1; FIR: the 16 taps in each MAC."""
+    dct0, dct1 = program("dct")[1:3]
     mat = usp_math.dct_coef_matrix()
     assert dct0[32 * 5 + 7] == mat[10][7] and dct1[32 * 5 + 7] == mat[11][7]
-    fir0, fir1 = program("fir")[1:]
+    fir0, fir1 = program("fir")[1:3]
     taps = usp_cases.fir_taps()
-    assert fir0[32 * 4 + 3] == taps[5] and fir1[32 * 4 + 3] == taps[6] and fir0[3] == 0
+    assert fir0 == taps and fir1 == taps  # address t = h[t] in both MACs
 
 
 # ------------------------------------------------------------------ case generator
@@ -260,8 +320,22 @@ def test_cases_generate(case, tmp_path):
     ]
     if case == "fir_main":
         assert info["sat_frames"] > 0
+    if case in usp_cases.EXPECTED_ERRORS:
+        names = usp_cases.EXPECTED_ERRORS[case]
+        for mask, name in zip(("trimmed", "full"), names):
+            assert info["err_code." + mask] == usp_cases.ERROR_CODES[name]
+    if case == "bad_rot_last":
+        n_instr = len(program("fir")[0])
+        assert info["err_index.trimmed"] == info["err_index.full"] == n_instr - 1
+        image = [int(v, 16) for v in lines["image.hex"]]
+        assert image[1] >> 16 == 20 and image[2] == n_instr
+    if case == "bad_rsz":
+        assert int(lines["image.hex"][1], 16) >> 16 == 33
     if not case.startswith("bad_"):
-        assert info["L"] <= L_MAX and info["err_code.trimmed"] == 0
+        assert info["L"] == L_SPEC[info["program"]] and info["err_code.trimmed"] == 0
+        # header word 1 carries the program's RSZ beside version 1
+        rsz = program(info["program"])[3]
+        assert int(lines["image.hex"][1], 16) == (rsz << 16) | 1
         # expect.hex decodes back to the model of frames.hex, frame by frame
         beats_in = [int(v, 16) for v in lines["frames.hex"]]
         beats_out = [int(v, 16) for v in lines["expect.hex"]]
