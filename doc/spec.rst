@@ -257,8 +257,8 @@ Stage by stage, for the instruction in D:
 
 40 bits hold 512 products of full scale (512 x 2^30 = 2^39): a run of 1,024 same-sign
 full-scale products wraps, by design, modulo 2^40. The DCT accumulates 32 products per output,
-the FIR 32 (16 non-zero). The DCT capture (shift 20) cannot saturate: ``|X| <= 32 x 2^30 /
-2^20 = 2^15``, reached only at -32768 for all-minus-one inputs against coefficient row 0, which is clipped to
+the FIR 16. The DCT capture (shift 20) cannot saturate: ``|X| <= 32 x 2^30 / 2^20 = 2^15``,
+reached only at -32768 for all-minus-one inputs against coefficient row 0, which is clipped to
 32767, so X[0] = -32767 exactly fits.
 
 4.6 ALU
@@ -835,13 +835,50 @@ flag.
 12. Programs and files
 ======================
 
-The shipped programs (``tests/cases/dct.prog``, ``tests/cases/fir.prog``) share one schedule:
-30 samples stay in r0..r29, r30 and r31 stream x[30] and x[31] and carry the results; a LOOP of
-16 iterations of a 32-instruction body feeds x[n] from read port 0 to both MACs, MAC0 building
-output 2j and MAC1 output 2j+1 from their own coefficient memories; the ALU stores the previous
-iteration's two results and reloads x[30], x[31]. The DCT captures with shift 20; the FIR uses
-a banded coefficient table (the coefficient of output n and input m is h[n-m] for 0 <= n-m <=
-15, else 0) and shift 15. Both execute 551 instructions: L = 559.
+The shipped programs are ``tests/cases/dct.prog`` (RSZ 0) and ``tests/cases/fir.prog`` (RSZ 20).
+Both loop 16 times, iteration *j* producing output 2j on MAC0 and 2j+1 on MAC1, and store
+iteration j-1's two outputs while iteration j computes (a capture is movable 5 instructions
+later, so iteration 0 stores placeholders that the epilogue overwrites).
+
+DCT. r0..r29 hold x[0]..x[29]; r30 and r31 stream x[30], x[31] and carry the results. The
+32-instruction body feeds x[n] from read port 0 to both MACs, coefficient address 32j + n
+(MAC0: C[2j][n], MAC1: C[2j+1][n]), capture shift 20; the ALU stores two results and reloads
+x[30], x[31]. n_exec = 32 + 16 x 32 + 7 = 551, L = 559.
+
+FIR. r0..r19 rotate and hold the delay line, x[m] in physical register ``(m + 15) mod 20``;
+slot 15 steps RRB by 2, so in iteration j (RRB = 2j mod 20) every sample keeps one name:
+
+==========  ================================================================
+register    in iteration j
+==========  ================================================================
+r(15 - s)   x[2j - s], MAC0's operand in slot s (read port 0)
+r(16 - s)   x[2j + 1 - s], MAC1's operand in slot s (read port 2)
+r17, r18    x[2j + 2], x[2j + 3], loaded in this iteration (their old samples are dead)
+r19         unused (x[2j - 16], dead)
+r20, r21    static: y[2j - 2], y[2j - 1] on their way to the stores (read port 1)
+==========  ================================================================
+
+=======  ===================================================================================
+slot     16-instruction body; every slot multiplies both operands by h[s] (address s)
+=======  ===================================================================================
+0        START, coefficient pointers SET 0
+1 .. 15  ADD, pointers INC
+4        move both MAC outputs (captured in slot 15 of iteration j-1) to r20, r21
+5, 6     ST r20, ST r21 (ST pointer, from 30)
+7, 8     LD x[2j + 2], LD x[2j + 3] (LD pointer, from 2)
+9, 10    move them to r17, r18
+15       capture ``sat16(acc >>> 15)``; ``rot.step`` 2
+=======  ===================================================================================
+
+The prologue (12 instructions, RRB 0) loads x[0], x[1] into r15, r16 and clears r0..r14
+(x[-15..-1] = 0) with the ALU's LDI 0 and the zero that both MACs capture from r14 x h[0],
+three moves per cycle from instruction 8 on; a ST with PSET 29 sets the ST pointer. The epilogue
+(7 instructions, END included) moves iteration 15's outputs at distance 5 and stores them to 30
+and 31. n_exec = 12 + 16 x 16 + 7 = 275, L = 283.
+
+Links. Both programs use MAC0.A <- port 0, ALU.A <- port 1 and write ports 0/1/2 <- MAC0/MAC1/
+ALU; MAC1.A takes port 0 in the DCT and port 2 in the FIR. The trimmed mask is that union,
+``33'h1_1102_0501`` (seven links); each program alone uses a strict subset.
 
 Programs are hand-written instruction-field tables in ``tests/cases/*.prog``: ``#`` starts a
 comment; the first other line names the columns; each following line is one instruction. An
@@ -857,8 +894,11 @@ Every field also takes a raw number, so that bad tables can be written. Coeffici
 one signed decimal per line.
 
 The packer (``model/``) validates a table with the rules of section 8, reports the code and
-index, and writes the image as ``$readmemh`` text, one 32-bit word per line. Test cases for the
-top level are written to ``build/cases/<case>/``: ``image.hex``, ``frames.hex`` (for channel c
-and frame f, 16 beat words at line ``(c*F + f)*16``), ``expect.hex`` (spectra in the same
-layout), ``flags.hex`` (one line per (c, f), bit 0 = saturation) and ``case.txt`` (``key
-value`` lines: ``program``, ``channels``, ``frames``, ``L``).
+index, and writes the image as ``$readmemh`` text, one 32-bit word per line, RSZ in header
+word 1. Its validator vectors for the unit test of ``usp_validate`` are one vector a line: the
+word (40 hex digits), then in decimal the index, N, active loops, innermost loop end, RSZ and
+the expected code. Test cases for the top level are written to ``build/cases/<case>/``:
+``image.hex``, ``frames.hex`` (for channel c and frame f, 16 beat words at line ``(c*F +
+f)*16``), ``expect.hex`` (spectra in the same layout), ``flags.hex`` (one line per (c, f), bit
+0 = saturation) and ``case.txt`` (``key value`` lines: ``program``, ``channels``, ``frames``,
+``L``).
