@@ -1,6 +1,7 @@
 # Yosys elaboration checks and cell counts for one build (env MASK = trimmed | full).
 # 1) behavioral RAM models: hierarchy, proc, check -assert, no latch or SR cell, no loop.
 # 2) IHP SRAM macros as black boxes: generic synthesis and the cell count report.
+# 3) and 4) the crossbars and usp_rot alone, for their own cell counts.
 yosys -import
 
 set mask $::env(MASK)
@@ -49,5 +50,13 @@ foreach xbar {usp_xbar_rd usp_xbar_wr} {
   read_slang -I rtl/include rtl/$xbar.v --top $xbar -G LINK_MASK=$link_mask
   synth -top $xbar
   tee -o $out/$mask.$xbar.cells.txt stat
+  design -reset
+}
+
+# ---- 4: the rotating-base unit alone; it has no link mask, so it is counted once
+if {$mask eq "trimmed"} {
+  read_slang -I rtl/include rtl/usp_rot.v --top usp_rot
+  synth -top usp_rot
+  tee -o $out/usp_rot.cells.txt stat
   design -reset
 }

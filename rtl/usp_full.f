@@ -5,6 +5,7 @@ rtl/usp_rst_sync.v
 rtl/usp_sram_sp.v
 rtl/usp_imem.v
 rtl/usp_coef_mem.v
+rtl/usp_rot.v
 rtl/usp_rf.v
 rtl/usp_xbar_rd.v
 rtl/usp_xbar_wr.v
