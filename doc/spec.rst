@@ -179,7 +179,8 @@ seq.op          134 : 133    2     0 NOP, 1 LOOP, 2 END, 3 rejected (OP)
 seq.cnt         144 : 135    10    LOOP count minus one (count 1..1,024)
 seq.end         153 : 145    9     LOOP end: address of the last body instruction
 rot.step        158 : 154    5     rotating base step, applied after this instruction's D
-                                   (4.10); non-zero with RSZ = 0, or ``>= RSZ``, rejected (ROT)
+                                   (4.10); non-zero and ``>= RSZ`` rejected (ROT), so RSZ = 0
+                                   admits step 0 only
 reserved        159          1     must be zero (OP)
 ==============  ===========  ====  =============================================================
 
@@ -642,8 +643,9 @@ ldr_fail            out  1       one-cycle pulse: first failure, after the burst
 ldr_err_code        out  4       held from ldr_fail until the next load start
 ldr_err_index       out  9
 ldr_busy            out  1       from start until done, fail or abort completes
-ldr_rsz             out  6       RSZ of the image, from header word 1; held until the next
-                                 load start
+ldr_rsz             out  6       RSZ of the image, from header word 1 once it passed; 0
+                                 from a load start until then, held until the next load
+                                 start
 ==================  ===  ======  ========================================================
 
 ``usp_validate`` (combinational): ``ldr_val_word[160]``, ``ldr_val_index[9]``,
@@ -725,7 +727,7 @@ code  name        rule
                   ``LINK_MASK[24 + 3*w + code - 1]`` = 0
 7     OP          macN.ptr = 3; alu.op >= 12; alu.am = 3; alu.am != 0 with op not LD/ST;
                   seq.op = 3; reserved bit non-zero
-11    ROT         rot.step != 0 with RSZ = 0, or rot.step >= RSZ
+11    ROT         rot.step != 0 and rot.step >= RSZ (with RSZ = 0, any non-zero step)
 8     WCONF       two write ports with source != NONE and the same destination
 9     LOOP        a LOOP with ``end < j + 3``, ``end > N - 2``, inside an active loop with
                   ``end >=`` that loop's end, or with two loops active

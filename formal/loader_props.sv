@@ -60,7 +60,8 @@ module loader_props (
       .ldr_fail        (ldr_fail),
       .ldr_err_code    (ldr_err_code),
       .ldr_err_index   (ldr_err_index),
-      .ldr_busy        (ldr_busy)
+      .ldr_busy        (ldr_busy),
+      .ldr_rsz         ()
   );
 
   // ------------------------------------------------------------ history

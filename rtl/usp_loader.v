@@ -32,7 +32,8 @@ module usp_loader #(
     output reg          ldr_fail,
     output reg  [  3:0] ldr_err_code,
     output reg  [  8:0] ldr_err_index,
-    output reg          ldr_busy
+    output reg          ldr_busy,
+    output reg  [  5:0] ldr_rsz
 );
   // verilator lint_off UNUSEDPARAM
   // shared definitions: each unit uses only a subset of them
@@ -47,6 +48,11 @@ module usp_loader #(
   localparam [31:0] LDR_N_MAX = USP_IMEM_DEPTH;
   localparam [15:0] LDR_C_MAX = USP_COEF_DEPTH[15:0];
   localparam [2:0] LDR_LAST_WORD = USP_INSTR_WORDS[2:0] - 3'd1;
+  localparam [USP_HDR_VER_W-1:0] LDR_VERSION = USP_IMAGE_VERSION[USP_HDR_VER_W-1:0];
+  localparam [USP_HDR_RSZ_W-1:0] LDR_RSZ_MAX = USP_RSZ_MAX[USP_HDR_RSZ_W-1:0];
+  // header word 1 is zero above RSZ
+  localparam integer LDR_HDR_ZERO_LSB = USP_HDR_RSZ_LSB + USP_HDR_RSZ_W;
+  localparam integer LDR_HDR_ZERO_W = USP_AXI_DATA_W - LDR_HDR_ZERO_LSB;
 
   // ------------------------------------------------------------ state
   reg  [  2:0] ldr_st_q;
@@ -96,6 +102,8 @@ module usp_loader #(
   wire [159:0] ldr_word;
   wire [  3:0] val_err_code;
   wire         ldr_hdr_ok;
+  wire [  5:0] ldr_hdr_rsz;
+  wire         ldr_hdr_ver_ok;
   wire [ 15:0] ldr_hdr_c0;
   wire [ 15:0] ldr_hdr_c1;
   wire [ 11:0] ldr_body_words;
@@ -123,8 +131,13 @@ module usp_loader #(
   // Header rules (section 8, HEADER), one word per beat.
   assign ldr_hdr_c0 = axrd_ldr_data[15:0];
   assign ldr_hdr_c1 = axrd_ldr_data[31:16];
+  // Word 1: version, region size RSZ (0..32), upper bits zero.
+  assign ldr_hdr_rsz = axrd_ldr_data[USP_HDR_RSZ_LSB+:USP_HDR_RSZ_W];
+  assign ldr_hdr_ver_ok = (axrd_ldr_data[USP_HDR_VER_W-1:0] == LDR_VERSION) &&
+      (ldr_hdr_rsz <= LDR_RSZ_MAX) &&
+      (axrd_ldr_data[31:LDR_HDR_ZERO_LSB] == {LDR_HDR_ZERO_W{1'b0}});
   assign ldr_hdr_ok = (ldr_hdr_cnt_q == USP_HDR_MAGIC) ? (axrd_ldr_data == USP_IMAGE_MAGIC) :
-      (ldr_hdr_cnt_q == USP_HDR_VERSION) ? (axrd_ldr_data == USP_IMAGE_VERSION) :
+      (ldr_hdr_cnt_q == USP_HDR_VERSION) ? ldr_hdr_ver_ok :
       (ldr_hdr_cnt_q == USP_HDR_COUNT) ? ((axrd_ldr_data != 32'd0) && (axrd_ldr_data <= LDR_N_MAX)) :
       ((ldr_hdr_c0 <= LDR_C_MAX) && (ldr_hdr_c1 <= LDR_C_MAX));
   // Body: 5 N instruction words, then ceil(C0 / 2) and ceil(C1 / 2) coefficient words.
@@ -143,6 +156,7 @@ module usp_loader #(
       .ldr_val_count  (ldr_n_q),
       .ldr_val_depth  (ldr_depth_q),
       .ldr_val_top_end(ldr_top_end),
+      .ldr_val_rsz    (ldr_rsz),
       .val_err_code   (val_err_code)
   );
 
@@ -197,6 +211,7 @@ module usp_loader #(
     if (!rst_n) begin
       ldr_st_q         <= LDR_ST_IDLE;
       ldr_busy         <= 1'b0;
+      ldr_rsz          <= 6'd0;
       ldr_done         <= 1'b0;
       ldr_fail         <= 1'b0;
       ldr_err_code     <= USP_ERR_NONE;
@@ -242,6 +257,7 @@ module usp_loader #(
           if (ctrl_load_start) begin
             ldr_st_q        <= LDR_ST_HDR;
             ldr_busy        <= 1'b1;
+            ldr_rsz         <= 6'd0;
             ldr_err_code    <= USP_ERR_NONE;
             ldr_err_index   <= 9'd0;
             ldr_abort_q     <= 1'b0;
@@ -266,6 +282,8 @@ module usp_loader #(
               ldr_fail_code_q  <= USP_ERR_HEADER;
               ldr_fail_index_q <= 9'd0;
               ldr_st_q         <= LDR_ST_STOP;
+            end else if (ldr_hdr_cnt_q == USP_HDR_VERSION) begin
+              ldr_rsz <= ldr_hdr_rsz;
             end else if (ldr_hdr_cnt_q == USP_HDR_COUNT) begin
               ldr_n_q <= axrd_ldr_data[9:0];
             end else if (ldr_hdr_cnt_q == USP_HDR_COEFS) begin

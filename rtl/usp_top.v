@@ -109,6 +109,7 @@ module usp_top (
   wire [  3:0] ldr_err_code;
   wire [  8:0] ldr_err_index;
   wire         ldr_busy;
+  wire [  5:0] ldr_rsz;
 
   // AXI read master
   wire         axrd_ldr_ack;
@@ -141,11 +142,11 @@ module usp_top (
   wire [159:0] imem_rd_data_f;
   // verilator lint_off UNUSEDSIGNAL
   // the top slices the datapath fields only: register-code bit 5, the sequencer fields and
-  // the reserved bits act at load time; PC and valid are for the bound checkers
+  // the reserved bit act at load time; the PC is for the bound checkers
   wire [159:0] seq_ir_d;
   wire [  8:0] seq_pc_d;
-  wire         seq_valid_d;
   // verilator lint_on UNUSEDSIGNAL
+  wire         seq_valid_d;
   wire         seq_end_d;
   wire         seq_busy;
 
@@ -169,6 +170,15 @@ module usp_top (
   wire [  3:0] top_alu_op_d;
   wire [  1:0] top_alu_am_d;
   wire [ 15:0] top_alu_imm_d;
+  wire [  4:0] top_rstep_d;
+
+  // rotating register base: physical register indices
+  wire [ 19:0] rot_ra_d;
+  wire [ 14:0] rot_wdst_d;
+  // verilator lint_off UNUSEDSIGNAL
+  // current base, for the bound checkers
+  wire [  4:0] rot_rrb_q;
+  // verilator lint_on UNUSEDSIGNAL
 
   // register file and crossbars
   wire [ 63:0] rf_rd_data_d;
@@ -232,6 +242,8 @@ module usp_top (
   assign top_alu_op_d = seq_ir_d[USP_F_ALU_LSB+USP_F_ALU_OP_OFS+:USP_F_ALU_OP_W];
   assign top_alu_am_d = seq_ir_d[USP_F_ALU_LSB+USP_F_ALU_AM_OFS+:USP_F_ALU_AM_W];
   assign top_alu_imm_d = seq_ir_d[USP_F_ALU_LSB+USP_F_ALU_IMM_OFS+:USP_F_ALU_IMM_W];
+
+  assign top_rstep_d = seq_ir_d[USP_F_ROT_LSB+:USP_F_ROT_W];
 
   // ------------------------------------------------------------ reset
   usp_rst_sync u_rst_sync (
@@ -323,7 +335,8 @@ module usp_top (
       .ldr_fail        (ldr_fail),
       .ldr_err_code    (ldr_err_code),
       .ldr_err_index   (ldr_err_index),
-      .ldr_busy        (ldr_busy)
+      .ldr_busy        (ldr_busy),
+      .ldr_rsz         (ldr_rsz)
   );
 
   // ------------------------------------------------------------ AXI masters
@@ -471,12 +484,27 @@ module usp_top (
   );
 
   // ------------------------------------------------------------ register file and links
+  // The register file alone sees physical indices; everything else keeps the logical codes.
+  usp_rot u_rot (
+      .clk           (clk),
+      .rst_n         (rsync_rst_n),
+      .ldr_rsz       (ldr_rsz),
+      .ctrl_seq_start(ctrl_seq_start),
+      .seq_valid_d   (seq_valid_d),
+      .top_rstep_d   (top_rstep_d),
+      .top_ra_d      (top_ra_d),
+      .top_wdst_d    (top_wdst_d),
+      .rot_ra_d      (rot_ra_d),
+      .rot_wdst_d    (rot_wdst_d),
+      .rot_rrb_q     (rot_rrb_q)
+  );
+
   usp_rf u_rf (
       .clk          (clk),
-      .top_ra_d     (top_ra_d),
+      .top_ra_d     (rot_ra_d),
       .rf_rd_data_d (rf_rd_data_d),
       .xwr_wp_en_d  (xwr_wp_en_d),
-      .top_wdst_d   (top_wdst_d),
+      .top_wdst_d   (rot_wdst_d),
       .xwr_wp_data_d(xwr_wp_data_d)
   );
 

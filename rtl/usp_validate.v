@@ -1,6 +1,6 @@
-// ubiety-spectra load-time validator (specification sections 4.1, 4.8, 4.9 and 8): checks one
-// 160-bit instruction word against the rules of section 8 in their priority order and returns
-// the first failing code, or USP_ERR_NONE. Purely combinational.
+// ubiety-spectra load-time validator (specification sections 4.1, 4.8, 4.9, 4.10 and 8):
+// checks one 160-bit instruction word against the rules of section 8 in their priority order
+// and returns the first failing code, or USP_ERR_NONE. Purely combinational.
 module usp_validate #(
     parameter [32:0] LINK_MASK = {33{1'b1}}
 ) (
@@ -9,6 +9,7 @@ module usp_validate #(
     input  wire [  9:0] ldr_val_count,
     input  wire [  1:0] ldr_val_depth,
     input  wire [  8:0] ldr_val_top_end,
+    input  wire [  5:0] ldr_val_rsz,
     output reg  [  3:0] val_err_code
 );
   // verilator lint_off UNUSEDPARAM
@@ -37,6 +38,7 @@ module usp_validate #(
   wire [                          3:0] val_alu_op;
   wire [                          1:0] val_alu_am;
   wire [                          1:0] val_seq_op;
+  wire [                          5:0] val_rstep_w;
   wire [                         10:0] val_end_w;
   wire [                         10:0] val_index_w;
   wire [                         10:0] val_count_w;
@@ -46,6 +48,7 @@ module usp_validate #(
   wire                                 val_unit_bad;
   wire                                 val_link_bad;
   wire                                 val_op_bad;
+  wire                                 val_rot_bad;
   wire                                 val_wconf_bad;
   wire                                 val_loop_bad;
   wire                                 val_end_bad;
@@ -108,6 +111,7 @@ module usp_validate #(
   assign val_alu_op = ldr_val_word[USP_F_ALU_LSB+USP_F_ALU_OP_OFS+:USP_F_ALU_OP_W];
   assign val_alu_am = ldr_val_word[USP_F_ALU_LSB+USP_F_ALU_AM_OFS+:USP_F_ALU_AM_W];
   assign val_seq_op = ldr_val_word[USP_F_SEQ_LSB+USP_F_SEQ_OP_OFS+:USP_F_SEQ_OP_W];
+  assign val_rstep_w = {1'b0, ldr_val_word[USP_F_ROT_LSB+:USP_F_ROT_W]};
 
   // Loop bounds in 11 bits so that j + 3 and end + 2 never wrap.
   assign val_end_w = {2'b00, ldr_val_word[USP_F_SEQ_LSB+USP_F_SEQ_END_OFS+:USP_F_SEQ_END_W]};
@@ -121,6 +125,8 @@ module usp_validate #(
   assign val_op_bad = (|val_ptr_bad) || (val_alu_op > USP_ALU_LAST) || (val_alu_am == 2'd3) ||
       ((val_alu_am != USP_AM_IMM) && (val_alu_op != USP_ALU_LD) && (val_alu_op != USP_ALU_ST)) ||
       (val_seq_op == 2'd3) || (ldr_val_word[USP_F_RSVD_LSB+:USP_F_RSVD_W] != {USP_F_RSVD_W{1'b0}});
+  // ROT: a step needs a region and stays below its size (so RSZ = 0 allows step 0 only)
+  assign val_rot_bad = (val_rstep_w != 6'd0) && (val_rstep_w >= ldr_val_rsz);
   assign val_wconf_bad = |val_wconf_hit;
   // LOOP: body too short, END inside the body, not strictly inside the active loop, or a
   // third nesting level
@@ -131,7 +137,7 @@ module usp_validate #(
   // END: exactly one END, at N - 1
   assign val_end_bad = (val_seq_op == USP_SEQ_END) != (val_index_w + 11'd1 == val_count_w);
 
-  // Section 8 priority order: REG, UNIT, LINK, OP, WCONF, LOOP, END.
+  // Section 8 priority order: REG, UNIT, LINK, OP, ROT, WCONF, LOOP, END.
   always @(*) begin
     if (val_reg_bad) begin
       val_err_code = USP_ERR_REG;
@@ -141,6 +147,8 @@ module usp_validate #(
       val_err_code = USP_ERR_LINK;
     end else if (val_op_bad) begin
       val_err_code = USP_ERR_OP;
+    end else if (val_rot_bad) begin
+      val_err_code = USP_ERR_ROT;
     end else if (val_wconf_bad) begin
       val_err_code = USP_ERR_WCONF;
     end else if (val_loop_bad) begin

@@ -35,6 +35,7 @@ module tb_formal_sva_loader;
   logic [  3:0] ldr_err_code;
   logic [  8:0] ldr_err_index;
   logic         ldr_busy;
+  logic [  5:0] ldr_rsz;
 
   usp_loader dut (.*);
 

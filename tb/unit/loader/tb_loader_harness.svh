@@ -137,7 +137,8 @@ usp_loader #(
     .ldr_fail        (ldr_fail),
     .ldr_err_code    (ldr_err_code),
     .ldr_err_index   (ldr_err_index),
-    .ldr_busy        (ldr_busy)
+    .ldr_busy        (ldr_busy),
+    .ldr_rsz         ()
 );
 
 usp_imem u_imem (

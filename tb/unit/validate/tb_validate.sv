@@ -32,6 +32,7 @@ module tb_validate;
       .ldr_val_count  (count_trim),
       .ldr_val_depth  (depth_trim),
       .ldr_val_top_end(top_end_trim),
+      .ldr_val_rsz    (6'd0),
       .val_err_code   (code_trim)
   );
 
@@ -43,6 +44,7 @@ module tb_validate;
       .ldr_val_count  (count_full),
       .ldr_val_depth  (depth_full),
       .ldr_val_top_end(top_end_full),
+      .ldr_val_rsz    (6'd0),
       .val_err_code   (code_full)
   );
 
