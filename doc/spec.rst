@@ -93,8 +93,9 @@ the file list (``rtl/usp_trimmed.f``, ``rtl/usp_full.f``) through the include pa
 ======================
 
 All inputs are synchronous to ``clk`` except ``rst_n``. Every output is a flop output, a
-constant, or (``m_axi_rready`` only) an AND of flop outputs; no input reaches an output
-combinationally. All are 0 in reset.
+constant, or (``m_axi_rready`` only) one AND-OR gate of flop outputs (the read master's burst
+state and the loader's throttle, 6.8); no input reaches an output combinationally. All are 0
+in reset.
 
 =======================  ===  =====  ===========================================================
 pin                      dir  width  meaning
@@ -562,7 +563,8 @@ axrd_ldr_ack        out  1       one-cycle pulse: request taken
 axrd_ldr_valid      out  1       one-cycle pulse per accepted loader beat
 axrd_ldr_data       out  32
 axrd_ldr_err        out  1       with valid: RRESP not OKAY, RID not 0, or RLAST wrong
-axrd_ldr_last       out  1       with valid: the burst's last expected beat
+axrd_ldr_last       out  1       with valid: the burst's last beat (its expected count, or
+                                 an earlier RLAST)
 ctrl_fetch_start    in   1       one-cycle pulse: fetch 16 beats from ctrl_fetch_addr
 ctrl_fetch_addr     in   32
 ctrl_fetch_bank     in   1       input bank to fill
@@ -574,24 +576,26 @@ axrd_ibank_wr_bank  out  1
 axrd_ibank_wr_beat  out  4
 axrd_ibank_wr_data  out  32
 axrd_idle           out  1       no request pending, no burst outstanding
-axrd_stray          out  1       one-cycle pulse: an R beat with no burst outstanding
+axrd_stray          out  1       flop: one-cycle pulse in the cycle after an R beat with no
+                                 burst outstanding
 ==================  ===  ======  ========================================================
 
 ``axrd_fetch_done`` and ``axrd_fetch_err`` clear at ``ctrl_fetch_start`` and are set at the end
-of the cycle of the beat that causes them. RREADY is high during frame fetches. A fetch start
-while a burst is still outstanding issues its AR after that burst's last beat; the old
-burst's beats are accepted and dropped. A beat in the cycle of ``ctrl_fetch_close`` counts as
-late. A fetch closed before its AR was issued is cancelled (no AR).
+of the cycle of the beat that causes them. RREADY is 0 in reset and 1 afterwards, except during
+a loader burst, where it follows ``ldr_r_ready``. A fetch start while a burst is still
+outstanding issues its AR after that burst's last beat; the old burst's beats are accepted and
+dropped. A beat in the cycle of ``ctrl_fetch_close`` counts as late. A fetch closed before its
+AR was issued is cancelled (no AR).
 
-A burst ends at its first beat with RLAST or at its expected beat count (16 for a fetch,
-``ldr_ar_len + 1`` for the loader), whichever comes first. An RLAST before the expected count,
-or none on it, is an error of that beat: the fetch is bad, or the load fails with LOAD_BUS, and
-the master is free for the next burst at once, so it never waits for beats a faulty slave will
-not send. An R beat while no burst is outstanding is accepted (RREADY is high while idle),
-dropped, and raises ``axrd_stray`` for one cycle; the controller makes it the sticky
-``status_rd_fault``. A slave that sends the rest of a cut burst after the next AR is
-indistinguishable from the next burst's data under one ID; that fetch is then judged on what
-arrives.
+A burst is outstanding from the cycle after its AR handshake through its last beat. It ends at
+its first beat with RLAST or at its expected beat count (16 for a fetch, ``ldr_ar_len + 1`` for
+the loader), whichever comes first. An RLAST before the expected count, or none on it, is an
+error of that beat: the fetch is bad, or the load fails with LOAD_BUS, and the master is free
+for the next burst at once, so it never waits for beats a faulty slave will not send. An R beat
+while no burst is outstanding is accepted (RREADY is high while idle), dropped, and raises
+``axrd_stray`` for one cycle; the controller makes it the sticky ``status_rd_fault``. A slave
+that sends the rest of a cut burst after the next AR is indistinguishable from the next burst's
+data under one ID; that fetch is then judged on what arrives.
 
 6.9 ``usp_axi_wr``
 ------------------

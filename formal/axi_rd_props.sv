@@ -83,7 +83,8 @@ module axi_rd_props (
       .axrd_ibank_wr_bank(axrd_ibank_wr_bank),
       .axrd_ibank_wr_beat(axrd_ibank_wr_beat),
       .axrd_ibank_wr_data(axrd_ibank_wr_data),
-      .axrd_idle         (axrd_idle)
+      .axrd_idle         (axrd_idle),
+      .axrd_stray        ()
   );
 
   // ------------------------------------------------------------ history

@@ -1,5 +1,6 @@
 // ubiety-spectra AXI4 read master (specification section 6.8): loader bursts and 16-beat
-// frame fetches into the input banks, one burst outstanding, AR channel registered.
+// frame fetches into the input banks, one burst outstanding, AR channel registered. A burst
+// ends at its first RLAST or its expected beat count; beats with no burst are dropped.
 module usp_axi_rd (
     input  wire        clk,
     input  wire        rst_n,
@@ -43,7 +44,8 @@ module usp_axi_rd (
     output wire        axrd_ibank_wr_bank,
     output wire [ 3:0] axrd_ibank_wr_beat,
     output wire [31:0] axrd_ibank_wr_data,
-    output wire        axrd_idle
+    output wire        axrd_idle,
+    output reg         axrd_stray
 );
   // verilator lint_off UNUSEDPARAM
   // shared definitions: each unit uses only a subset
@@ -63,6 +65,7 @@ module usp_axi_rd (
   reg         axrd_fpend_q;
   reg  [31:0] axrd_fpend_addr_q;
   reg         axrd_fpend_bank_q;
+  reg         axrd_rready_en_q;  // out of reset: RREADY may rise
 
   wire        axrd_slot_free;
   wire        axrd_fetch_req;
@@ -72,6 +75,8 @@ module usp_axi_rd (
   wire        axrd_issue_ldr;
   wire        axrd_ar_hs;
   wire        axrd_r_hs;
+  wire        axrd_burst_beat;
+  wire        axrd_burst_end;
   wire        axrd_last_exp;
   wire        axrd_beat_bad;
   wire        axrd_fetch_beat;
@@ -86,24 +91,29 @@ module usp_axi_rd (
   assign axrd_issue_fetch = axrd_slot_free && axrd_fetch_req;
   assign axrd_issue_ldr = axrd_slot_free && !axrd_fetch_req && ldr_ar_req && !axrd_ldr_ack;
 
-  // RREADY comes from flops and the loader's throttle only, never from an R input.
-  assign m_axi_rready = axrd_rd_act_q && (!axrd_cur_ldr_q || ldr_r_ready);
+  // RREADY comes from flops only, never from an R input: low in reset, then high except while
+  // a loader burst is outstanding and the loader throttles, so beats with no burst
+  // outstanding are taken too.
+  assign m_axi_rready = axrd_rready_en_q && (!(axrd_rd_act_q && axrd_cur_ldr_q) || ldr_r_ready);
 
   assign axrd_ar_hs = m_axi_arvalid && m_axi_arready;
   assign axrd_r_hs = m_axi_rvalid && m_axi_rready;
+  assign axrd_burst_beat = axrd_r_hs && axrd_rd_act_q;
   assign axrd_last_exp = (axrd_beat_q == axrd_len_q);
+  // The first RLAST or the expected count ends the burst; a mismatch is an error of the beat.
+  assign axrd_burst_end = axrd_burst_beat && (axrd_last_exp || m_axi_rlast);
   assign axrd_beat_bad = (m_axi_rresp != USP_AXI_RESP_OKAY) || (m_axi_rid != {USP_AXI_ID_W{1'b0}})
       || (m_axi_rlast != axrd_last_exp);
 
   // Loader beats pass straight through, one valid pulse per accepted beat.
-  assign axrd_ldr_valid = axrd_r_hs && axrd_cur_ldr_q;
+  assign axrd_ldr_valid = axrd_burst_beat && axrd_cur_ldr_q;
   assign axrd_ldr_data = m_axi_rdata;
   assign axrd_ldr_err = axrd_beat_bad;
-  assign axrd_ldr_last = axrd_last_exp;
+  assign axrd_ldr_last = axrd_last_exp || m_axi_rlast;
 
   // A fetch beat counts unless the fetch was closed or superseded, this cycle included.
-  assign axrd_fetch_beat = axrd_r_hs && !axrd_cur_ldr_q && axrd_cur_live_q && !ctrl_fetch_close
-      && !ctrl_fetch_start;
+  assign axrd_fetch_beat = axrd_burst_beat && !axrd_cur_ldr_q && axrd_cur_live_q &&
+      !ctrl_fetch_close && !ctrl_fetch_start;
   assign axrd_ibank_wr_en = axrd_fetch_beat;
   assign axrd_ibank_wr_bank = axrd_cur_bank_q;
   assign axrd_ibank_wr_beat = axrd_beat_q;
@@ -160,9 +170,9 @@ module usp_axi_rd (
           axrd_rd_act_q <= 1'b1;
           axrd_beat_q   <= 4'd0;
         end
-        if (axrd_r_hs) begin
+        if (axrd_burst_beat) begin
           axrd_beat_q <= axrd_beat_q + 4'd1;
-          if (axrd_last_exp) begin
+          if (axrd_burst_end) begin
             axrd_rd_act_q <= 1'b0;
           end
         end
@@ -174,7 +184,7 @@ module usp_axi_rd (
     end
   end
 
-  // Pending fetch request and fetch status flags
+  // Pending fetch request, fetch status flags, stray-beat pulse and RREADY enable
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       axrd_fpend_q      <= 1'b0;
@@ -182,7 +192,12 @@ module usp_axi_rd (
       axrd_fpend_bank_q <= 1'b0;
       axrd_fetch_done   <= 1'b0;
       axrd_fetch_err    <= 1'b0;
+      axrd_stray        <= 1'b0;
+      axrd_rready_en_q  <= 1'b0;
     end else begin
+      axrd_rready_en_q <= 1'b1;
+      // a beat with no burst outstanding is accepted, dropped and reported
+      axrd_stray <= axrd_r_hs && !axrd_rd_act_q;
       if (ctrl_fetch_start) begin
         axrd_fpend_addr_q <= ctrl_fetch_addr;
         axrd_fpend_bank_q <= ctrl_fetch_bank;

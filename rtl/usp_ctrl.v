@@ -23,6 +23,7 @@ module usp_ctrl (
     output reg         status_overrun,
     output reg         status_sat,
     output reg         status_wr_err,
+    output reg         status_rd_fault,
     // loader
     output reg         ctrl_load_start,
     output reg         ctrl_load_abort,
@@ -40,6 +41,7 @@ module usp_ctrl (
     input  wire        axrd_fetch_done,
     input  wire        axrd_fetch_err,
     input  wire        axrd_idle,
+    input  wire        axrd_stray,
     // spectrum drain
     output reg         ctrl_drain_start,
     output reg         ctrl_drain_bank,
@@ -197,6 +199,7 @@ module usp_ctrl (
       status_overrun   <= 1'b0;
       status_sat       <= 1'b0;
       status_wr_err    <= 1'b0;
+      status_rd_fault  <= 1'b0;
       ctrl_load_start  <= 1'b0;
       ctrl_load_abort  <= 1'b0;
       ctrl_prog_base   <= 32'd0;
@@ -230,6 +233,7 @@ module usp_ctrl (
         status_overrun   <= 1'b0;
         status_sat       <= 1'b0;
         status_wr_err    <= 1'b0;
+        status_rd_fault  <= 1'b0;
       end else begin
         if ((ctrl_st_q == USP_ST_CONFIG) && !ctrl_cfg_good) begin
           status_err_code  <= USP_ERR_CFG;
@@ -246,6 +250,9 @@ module usp_ctrl (
         end
         if (axwr_err || (ctrl_accept && axwr_bank_busy[!ctrl_obank_sel])) begin
           status_wr_err <= 1'b1;
+        end
+        if (axrd_stray) begin
+          status_rd_fault <= 1'b1;
         end
       end
     end

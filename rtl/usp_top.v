@@ -21,6 +21,7 @@ module usp_top (
     output wire        status_overrun,
     output wire        status_sat,
     output wire        status_wr_err,
+    output wire        status_rd_fault,
     // AXI4 read address and data
     output wire [31:0] m_axi_araddr,
     output wire [ 7:0] m_axi_arlen,
@@ -124,6 +125,7 @@ module usp_top (
   wire [  3:0] axrd_ibank_wr_beat;
   wire [ 31:0] axrd_ibank_wr_data;
   wire         axrd_idle;
+  wire         axrd_stray;
 
   // AXI write master
   wire         axwr_obank_rd_bank;
@@ -274,6 +276,7 @@ module usp_top (
       .status_overrun  (status_overrun),
       .status_sat      (status_sat),
       .status_wr_err   (status_wr_err),
+      .status_rd_fault (status_rd_fault),
       .ctrl_load_start (ctrl_load_start),
       .ctrl_load_abort (ctrl_load_abort),
       .ctrl_prog_base  (ctrl_prog_base),
@@ -289,6 +292,7 @@ module usp_top (
       .axrd_fetch_done (axrd_fetch_done),
       .axrd_fetch_err  (axrd_fetch_err),
       .axrd_idle       (axrd_idle),
+      .axrd_stray      (axrd_stray),
       .ctrl_drain_start(ctrl_drain_start),
       .ctrl_drain_bank (ctrl_drain_bank),
       .ctrl_drain_addr (ctrl_drain_addr),
@@ -378,7 +382,8 @@ module usp_top (
       .axrd_ibank_wr_bank(axrd_ibank_wr_bank),
       .axrd_ibank_wr_beat(axrd_ibank_wr_beat),
       .axrd_ibank_wr_data(axrd_ibank_wr_data),
-      .axrd_idle         (axrd_idle)
+      .axrd_idle         (axrd_idle),
+      .axrd_stray        (axrd_stray)
   );
 
   usp_axi_wr u_axi_wr (

@@ -43,6 +43,7 @@ module tb_top;
   logic status_overrun;
   logic status_sat;
   logic status_wr_err;
+  logic status_rd_fault;
   logic [31:0] m_axi_araddr;
   logic [7:0] m_axi_arlen;
   logic [2:0] m_axi_arsize;
@@ -118,6 +119,7 @@ module tb_top;
       .status_overrun  (status_overrun),
       .status_sat      (status_sat),
       .status_wr_err   (status_wr_err),
+      .status_rd_fault (status_rd_fault),
       .m_axi_araddr    (m_axi_araddr),
       .m_axi_arlen     (m_axi_arlen),
       .m_axi_arsize    (m_axi_arsize),

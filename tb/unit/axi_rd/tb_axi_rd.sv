@@ -144,7 +144,8 @@ module tb_axi_rd;
       .axrd_ibank_wr_bank(axrd_ibank_wr_bank),
       .axrd_ibank_wr_beat(axrd_ibank_wr_beat),
       .axrd_ibank_wr_data(axrd_ibank_wr_data),
-      .axrd_idle         (axrd_idle)
+      .axrd_idle         (axrd_idle),
+      .axrd_stray        ()
   );
 
   tb_axi_rd_slave u_slave (

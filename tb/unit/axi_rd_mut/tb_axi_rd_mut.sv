@@ -87,7 +87,8 @@ module tb_axi_rd_mut;
       .axrd_ibank_wr_bank(axrd_ibank_wr_bank),
       .axrd_ibank_wr_beat(axrd_ibank_wr_beat),
       .axrd_ibank_wr_data(axrd_ibank_wr_data),
-      .axrd_idle         (axrd_idle)
+      .axrd_idle         (axrd_idle),
+      .axrd_stray        ()
   );
 
   initial clk = 1'b0;

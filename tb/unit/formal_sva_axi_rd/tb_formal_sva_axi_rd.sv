@@ -45,6 +45,7 @@ module tb_formal_sva_axi_rd;
   logic [ 3:0] axrd_ibank_wr_beat;
   logic [31:0] axrd_ibank_wr_data;
   logic        axrd_idle;
+  logic        axrd_stray;
 
   usp_axi_rd dut (.*);
 

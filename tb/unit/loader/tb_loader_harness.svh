@@ -106,7 +106,8 @@ usp_axi_rd u_axi_rd (
     .axrd_ibank_wr_bank(axrd_ibank_wr_bank),
     .axrd_ibank_wr_beat(axrd_ibank_wr_beat),
     .axrd_ibank_wr_data(axrd_ibank_wr_data),
-    .axrd_idle         (axrd_idle)
+    .axrd_idle         (axrd_idle),
+    .axrd_stray        ()
 );
 
 usp_loader #(
