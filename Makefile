@@ -7,6 +7,7 @@ VERILATOR    ?= verilator
 IVERILOG     ?= iverilog
 VVP          ?= vvp
 YOSYS        ?= yosys
+STA          ?= sta
 SLANG        ?= slang
 VERIBLE_FMT  ?= verible-verilog-format
 BUILD        := build
@@ -27,7 +28,7 @@ MASKS        := trimmed full
 RTL_SRC      := $(wildcard rtl/*.v)
 TB_SRC       := $(shell find tb -name '*.sv' -o -name '*.svh' 2>/dev/null)
 
-.PHONY: all setup lint test elab model-test unit-tests top-tests clean \
+.PHONY: all setup lint test elab sta-pre model-test unit-tests top-tests clean \
         $(addprefix unit-,$(UNIT_TESTS))
 
 all: lint test elab
@@ -119,6 +120,27 @@ elab:
 
 clean:
 	rm -rf $(BUILD)
+
+# ------------------------------------------------------------------ sta-pre (not in CI)
+# Pre-placement timing of data pins: the trimmed build mapped to IHP SG13G2 slow-corner cells
+# (flow/sta_pre_synth.tcl) and timed by OpenSTA at 12.5 ns (flow/sta_pre.tcl). Prints the slack
+# of the worst path and of the worst stage-D paths; fails on a missing report or negative slack.
+STA_BUILD := $(BUILD)/sta-pre
+sta-pre:
+	@test -n "$(PDK_ROOT)" || { echo "sta-pre: PDK_ROOT is not set"; exit 1; }
+	@mkdir -p $(STA_BUILD)
+	@echo "== yosys synthesis for timing (trimmed)"
+	@PDK_ROOT=$(PDK_ROOT) STA_OUT=$(STA_BUILD) $(YOSYS) -q -l $(STA_BUILD)/synth.log \
+	    -c flow/sta_pre_synth.tcl || { echo "sta-pre: synthesis FAIL"; exit 1; }
+	@echo "== opensta (slow corner)"
+	@PDK_ROOT=$(PDK_ROOT) STA_NET=$(STA_BUILD)/usp_top.v $(STA) -no_init -exit flow/sta_pre.tcl \
+	    > $(STA_BUILD)/sta.rpt 2>&1 || { tail -20 $(STA_BUILD)/sta.rpt; echo "sta-pre: FAIL"; exit 1; }
+	@awk '/^== sta-pre: /{sub(/^== sta-pre: /, ""); name = $$0} \
+	     /^Startpoint:/{from = $$2} /^Endpoint:/{to = $$2} \
+	     / slack \(/{n++; printf "%-60s %9s ns  (%s -> %s)\n", name, $$1, from, to; if ($$1 < 0) bad = 1} \
+	     END {if (n != 3) {print "sta-pre: expected 3 slack figures, found " n; exit 1} exit bad}' \
+	    $(STA_BUILD)/sta.rpt || { echo "sta-pre: FAIL (see $(STA_BUILD)/sta.rpt)"; exit 1; }
+	@echo "sta-pre: PASS"
 
 # ------------------------------------------------------------------ pnr (release only, not in CI)
 pnr:
