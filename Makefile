@@ -101,9 +101,11 @@ $(BUILD)/vectors/validate_%.txt: model/usp_image.py model/usp_isa.py rtl/include
 	$(PYTHON) model/usp_image.py vectors --mask-file rtl/include/$*/usp_link_mask.vh --seed 1 -o $@
 unit-validate: $(VECTORS)
 
-# top-tests: see tb/top/top.mk; coverage: tb/coverage.mk; formal: formal/formal.mk
+# top-tests: see tb/top/top.mk (random ones: tb/top/rand.mk); coverage: tb/coverage.mk;
+# formal: formal/formal.mk
 -include tb/top/top.mk
 -include tb/coverage.mk
+-include tb/top/rand.mk
 -include formal/formal.mk
 -include tests/mutants/mutants.mk
 

@@ -3,7 +3,8 @@ ubiety-spectra: test plan
 ==========================================
 
 :Scope: ``usp_top`` end to end on both link masks (sections 1 to 8), the unit tests, proofs and mutants (section 9)
-:Run: ``make top-tests`` (rules in ``tb/top/top.mk``, test list in ``tb/top/tests.txt``)
+:Run: ``make top-tests`` (rules in ``tb/top/top.mk``, test list in ``tb/top/tests.txt``; random
+      programs: ``tb/top/rand.mk``, ``tb/top/rand_tests.txt``)
 
 .. contents::
    :depth: 2
@@ -107,6 +108,44 @@ The bad-image tests check, twice (enable re-rise included): the code and index t
 gives for the mask under test, ``status_ready`` and ``status_busy`` low, no frame on ticks, no
 bus read after the error, and the code held after enable falls.
 
+Random programs. ``make rand-tests`` (part of ``make top-tests``) runs the cases of
+``tb/top/rand_tests.txt``, each drawn from a fixed seed by ``model/usp_randcases.py`` with the
+generator ``model/usp_randprog.py``: 28 programs that use only the links of the trimmed mask
+(run on both builds, dumps compared byte for byte), 16 that use every link (all-ones build only)
+and 11 illegal images, 55 cases and 94 runs in all.
+
+* Legal programs. Loop layouts: none, one, two in sequence, nested to depth 2 (one or two inner
+  loops, an inner loop right behind the outer LOOP and one ending one word before the outer
+  end), counts 1, 2, random and 1,024, bodies from the minimum of 3 words, the last loop ending
+  right before END; 262 to 4,500 executed instructions (L 270 to 4,508). Fields drawn in
+  executed order against an abstract state that follows the reference model's rules (section
+  4.4 latencies including moves at exactly 5 and 2 and a second move of an unmoved result,
+  reads of written registers only, known operands and accumulators, coefficient reads below the
+  count): every ALU op, LD and ST in IMM, PINC and PSET, LDI of extreme and random values, MAC
+  START/ADD/SUB/HOLD chains, A x coefficient and A x B, pointer HOLD, INC and SET, captures with
+  every shift 0..31, operands held with NONE, one FU moved through two write ports, all four
+  read ports, random unused fields (read codes of unused ports, destinations of idle write
+  ports, LD/ST immediate bits above the address, the LOOP and END words' other fields).
+  Coefficient tables of 0, 1..40, random and 1,024 entries with extreme and random values;
+  half of the programs use fewer saturating shifts, so that saturation depends on the frame.
+  Every output address is stored in every frame (immediate stores before END fill the
+  addresses some frame leaves out), only written registers are stored. The reference model
+  then runs the case's frames and must report no program error.
+* Runs. 1 to 8 channels, 4 to 10 frames in all, random frames (full-scale and small noise,
+  extremes, impulses, zeros); bus with 16 cycles before the first beat, up to 8 waits per beat,
+  random ready 25 to 100 %; tick period L to L + 0, 3, 40 or 200; image at a random word address
+  below 0x10000 (loader bursts split at 4 KB), stride 0x40 .. 0x1040 (0 with one channel). A
+  legal case passes when the bench passes (every spectrum word compared with the model,
+  ``result_sat`` per frame and sticky ``status_sat`` as the model's), every tick was accepted,
+  every result was good and written, and the interval of every frame equals the model's L.
+* Illegal images: one field of one word of a legal trimmed-links program changed into REG,
+  UNIT, LINK, OP, WCONF, LOOP (a LOOP's end too short, past N - 2 or not before the enclosing
+  loop's end, or a NOP word turned into a LOOP with its random end) or END (early, missing),
+  accepted only when the packer's validation gives that code at that word on both builds.
+  LINK names a link absent in the trimmed mask; the image fails with LINK on the trimmed build
+  and, on the all-ones build, loads and runs against the model (the mutated program is checked
+  free of program errors first).
+
 3. Features and error cases
 ===========================
 
@@ -138,7 +177,14 @@ sticky flags cleared on CONFIG                              dct_enable, dct_load
 reset mid-load, mid-frame, mid-burst; outputs 0 in reset    dct_reset (all tests: power-up)
 AXI master rules (section 10)                               every test (memory model; bound
                                                             checker in Verilator)
-trimmed and full builds identical (section 4.9)             top-cmp on every common test
+trimmed and full builds identical (section 4.9)             top-cmp on every common test,
+                                                            rand-cmp on rnd_t*
+ALU ops with flags, LD/ST modes, MAC SUB, A x B, pointer    rnd_t*, rnd_f* (A x B, ALU.B and
+modes, shifts other than 15 and 20 (4.5, 4.6)               ADD/SUB/ADDS/SUBS: rnd_f* only)
+latency edges of 4.4, operand hold, write-port fan-out      rnd_t*, rnd_f*
+loops: counts 1 and 1,024, nesting, minimum body (4.8)      rnd_t*, rnd_f*
+read ports 2 and 3, every link of the all-ones build        rnd_f*
+OP, WCONF, LOOP at the top; REG, UNIT, END, LINK random     rnd_bad_*
 =========================================================  ===============================
 
 4. Bound invariants (Verilator only)
@@ -257,6 +303,9 @@ cover point                         scenario                                    
 ``c_err_reg``                       ERROR with code REG                           bad_reg
 ``c_err_unit``                      ERROR with code UNIT                          bad_unit
 ``c_err_end``                       ERROR with code END                           bad_end
+``c_err_op``                        ERROR with code OP                            rnd_bad_op_*
+``c_err_wconf``                     ERROR with code WCONF                         rnd_bad_wconf_*
+``c_err_loop``                      ERROR with code LOOP                          rnd_bad_loop_*
 ``c_err_held_after_fall``           error code held in IDLE after enable fell     cfg_err, bad_*
 ``c_stop_from_run``                 enable low ends a frame into STOPPING         dct_enable
 ``c_stop_from_armed``               enable low in ARMED                           dct_enable
@@ -268,10 +317,89 @@ cover point                         scenario                                    
 ``c_reset_in_load``                 reset while loading                           dct_reset
 ``c_reset_in_run``                  reset inside a frame                          dct_reset
 ``c_reset_in_write_burst``          reset with a spectrum write burst on W        dct_reset
+``c_isa_alu_add``                   ALU ADD in D                                  rnd_f*
+``c_isa_alu_sub``                   ALU SUB in D                                  rnd_f*
+``c_isa_alu_adds``                  ALU ADDS in D                                 rnd_f*
+``c_isa_alu_subs``                  ALU SUBS in D                                 rnd_f*
+``c_isa_alu_sra``                   ALU SRA in D                                  rnd_t*, rnd_f*
+``c_isa_alu_sls``                   ALU SLS in D                                  rnd_t*, rnd_f*
+``c_isa_alu_satn``                  ALU SATN in D                                 rnd_t*, rnd_f*
+``c_isa_alu_mov``                   ALU MOV in D                                  rnd_t*, rnd_f*
+``c_isa_alu_ldi``                   ALU LDI in D                                  rnd_t*, rnd_f*
+``c_isa_alu_sat_adds``              alu_sat_q raised by ADDS                      rnd_f*
+``c_isa_alu_sat_subs``              alu_sat_q raised by SUBS                      rnd_f*
+``c_isa_alu_sat_sls``               alu_sat_q raised by SLS                       rnd_t*, rnd_f*
+``c_isa_alu_sat_satn``              alu_sat_q raised by SATN                      rnd_t*, rnd_f*
+``c_isa_ld_imm``                    LD with IMM addressing                        rnd_t*, rnd_f*
+``c_isa_ld_pinc``                   LD with PINC                                  rnd_t*, rnd_f*
+``c_isa_ld_pset``                   LD with PSET                                  rnd_t*, rnd_f*
+``c_isa_st_imm``                    ST with IMM                                   rnd_t*, rnd_f*
+``c_isa_st_pinc``                   ST with PINC                                  rnd_t*, rnd_f*
+``c_isa_st_pset``                   ST with PSET                                  rnd_t*, rnd_f*
+``c_isa_mac0_sub``                  MAC0 accumulate SUB                           rnd_t*, rnd_f*
+``c_isa_mac1_sub``                  MAC1 accumulate SUB                           rnd_t*, rnd_f*
+``c_isa_mac0_src_b``                MAC0 product A x B                            rnd_f*
+``c_isa_mac1_src_b``                MAC1 product A x B                            rnd_f*
+``c_isa_mac0_ptr_hold``             MAC0 coefficient read, pointer HOLD           rnd_t*, rnd_f*
+``c_isa_mac0_ptr_inc``              MAC0 coefficient read, pointer INC            rnd_t*, rnd_f*
+``c_isa_mac0_ptr_set``              MAC0 coefficient read, pointer SET            rnd_t*, rnd_f*
+``c_isa_mac1_ptr_hold``             MAC1 coefficient read, pointer HOLD           rnd_t*, rnd_f*
+``c_isa_mac1_ptr_inc``              MAC1 coefficient read, pointer INC            rnd_t*, rnd_f*
+``c_isa_mac1_ptr_set``              MAC1 coefficient read, pointer SET            rnd_t*, rnd_f*
+``c_isa_cap_shift_other``           capture with a shift other than 15 and 20     rnd_t*, rnd_f*
+``c_isa_cap_shift_0``               capture with shift 0                          rnd_t*, rnd_f*
+``c_isa_cap_shift_31``              capture with shift 31                         rnd_t*, rnd_f*
+``c_isa_mac0_sat``                  mac_sat_q of MAC0                             rnd_t*, rnd_f*
+``c_isa_mac1_sat``                  mac_sat_q of MAC1                             rnd_t*, rnd_f*
+``c_isa_loop_count1``               LOOP with count 1 in D                        rnd_t*, rnd_f*
+``c_isa_loop_count1024``            LOOP with count 1,024 in D                    rnd_t*, rnd_f*
+``c_isa_loop_min_body``             LOOP with the minimum body (end = a + 3)      rnd_t*, rnd_f*
+``c_isa_loop_nested``               LOOP in D inside an active loop               rnd_t*, rnd_f*
+``c_isa_loop_nested_at_end``        inner loop ending one word before the outer   rnd_t*, rnd_f*
+``c_isa_rd_port0``                  an FU input fed by read port 0                every frame test
+``c_isa_rd_port1``                  an FU input fed by read port 1                every frame test
+``c_isa_rd_port2``                  an FU input fed by read port 2                rnd_f*
+``c_isa_rd_port3``                  an FU input fed by read port 3                rnd_f*
+``c_isa_move_fanout``               one FU output moved by two write ports        rnd_f*
+``c_link_m0a_p0``                   read link 0: MAC0.A from read port 0          rnd_t*, rnd_f*
+``c_link_m0a_p1``                   read link 1: MAC0.A from read port 1          rnd_f*
+``c_link_m0a_p2``                   read link 2: MAC0.A from read port 2          rnd_f*
+``c_link_m0a_p3``                   read link 3: MAC0.A from read port 3          rnd_f*
+``c_link_m0b_p0``                   read link 4: MAC0.B from read port 0          rnd_f*
+``c_link_m0b_p1``                   read link 5: MAC0.B from read port 1          rnd_f*
+``c_link_m0b_p2``                   read link 6: MAC0.B from read port 2          rnd_f*
+``c_link_m0b_p3``                   read link 7: MAC0.B from read port 3          rnd_f*
+``c_link_m1a_p0``                   read link 8: MAC1.A from read port 0          rnd_t*, rnd_f*
+``c_link_m1a_p1``                   read link 9: MAC1.A from read port 1          rnd_f*
+``c_link_m1a_p2``                   read link 10: MAC1.A from read port 2         rnd_f*
+``c_link_m1a_p3``                   read link 11: MAC1.A from read port 3         rnd_f*
+``c_link_m1b_p0``                   read link 12: MAC1.B from read port 0         rnd_f*
+``c_link_m1b_p1``                   read link 13: MAC1.B from read port 1         rnd_f*
+``c_link_m1b_p2``                   read link 14: MAC1.B from read port 2         rnd_f*
+``c_link_m1b_p3``                   read link 15: MAC1.B from read port 3         rnd_f*
+``c_link_alua_p0``                  read link 16: ALU.A from read port 0          rnd_f*
+``c_link_alua_p1``                  read link 17: ALU.A from read port 1          rnd_t*, rnd_f*
+``c_link_alua_p2``                  read link 18: ALU.A from read port 2          rnd_f*
+``c_link_alua_p3``                  read link 19: ALU.A from read port 3          rnd_f*
+``c_link_alub_p0``                  read link 20: ALU.B from read port 0          rnd_f*
+``c_link_alub_p1``                  read link 21: ALU.B from read port 1          rnd_f*
+``c_link_alub_p2``                  read link 22: ALU.B from read port 2          rnd_f*
+``c_link_alub_p3``                  read link 23: ALU.B from read port 3          rnd_f*
+``c_link_w0_mac0``                  write link 24: write port 0 from MAC0         rnd_t*, rnd_f*
+``c_link_w0_mac1``                  write link 25: write port 0 from MAC1         rnd_f*
+``c_link_w0_alu``                   write link 26: write port 0 from ALU          rnd_f*
+``c_link_w1_mac0``                  write link 27: write port 1 from MAC0         rnd_f*
+``c_link_w1_mac1``                  write link 28: write port 1 from MAC1         rnd_t*, rnd_f*
+``c_link_w1_alu``                   write link 29: write port 1 from ALU          rnd_f*
+``c_link_w2_mac0``                  write link 30: write port 2 from MAC0         rnd_f*
+``c_link_w2_mac1``                  write link 31: write port 2 from MAC1         rnd_f*
+``c_link_w2_alu``                   write link 32: write port 2 from ALU          rnd_t*, rnd_f*
 ==================================  ============================================  ===============
 
-The OP, WCONF and LOOP codes, the coefficient write path and the loader's abort paths are
-covered by the unit tests (``validate``, ``loader``, ``loader_abort``) rather than at the top.
+The ``c_isa_*`` and ``c_link_*`` points watch the word in D (``seq_valid_d``), the crossbar
+enables and the FU flags, so they count what the engine executed. The coefficient write path and
+the loader's abort paths are covered by the unit tests (``validate``, ``loader``,
+``loader_abort``) rather than at the top.
 
 9. Unit tests, proofs and mutants
 =================================

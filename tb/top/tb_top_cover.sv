@@ -1,40 +1,64 @@
 // Functional cover points of the top-level test plan (doc/testplan.rst, section "Cover points"),
 // bound to usp_top in the Verilator build. Each cover property is counted by --coverage-user;
-// the coverage target fails when one of them is never hit.
+// the coverage target fails when one of them is never hit. The instruction-set points watch the
+// word in D and the FU flags, so they count what the engine executed, not what was loaded.
 module usp_top_cover (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        rsync_rst_n,
-    input logic        enable,
-    input logic        frame_tick,
-    input logic [ 3:0] cfg_channels,
-    input logic [31:0] cfg_frame_stride,
-    input logic [ 2:0] ctrl_state,
-    input logic        ctrl_fetch_start,
-    input logic        ctrl_fetch_close,
-    input logic        ctrl_load_start,
-    input logic        axrd_fetch_done,
-    input logic        axrd_fetch_err,
-    input logic        result_valid,
-    input logic        result_frame_bad,
-    input logic        result_sat,
-    input logic [ 3:0] status_err_code,
-    input logic        status_overrun,
-    input logic        status_wr_err,
-    input logic [31:0] m_axi_araddr,
-    input logic [ 7:0] m_axi_arlen,
-    input logic        m_axi_arvalid,
-    input logic        m_axi_arready,
-    input logic [ 1:0] m_axi_rresp,
-    input logic [ 3:0] m_axi_rid,
-    input logic        m_axi_rlast,
-    input logic        m_axi_rvalid,
-    input logic        m_axi_rready,
-    input logic        m_axi_wvalid,
-    input logic [ 1:0] m_axi_bresp,
-    input logic [ 3:0] m_axi_bid,
-    input logic        m_axi_bvalid,
-    input logic        m_axi_bready
+    input logic         clk,
+    input logic         rst_n,
+    input logic         rsync_rst_n,
+    input logic         enable,
+    input logic         frame_tick,
+    input logic [  3:0] cfg_channels,
+    input logic [ 31:0] cfg_frame_stride,
+    input logic [  2:0] ctrl_state,
+    input logic         ctrl_fetch_start,
+    input logic         ctrl_fetch_close,
+    input logic         ctrl_load_start,
+    input logic         axrd_fetch_done,
+    input logic         axrd_fetch_err,
+    input logic         result_valid,
+    input logic         result_frame_bad,
+    input logic         result_sat,
+    input logic [  3:0] status_err_code,
+    input logic         status_overrun,
+    input logic         status_wr_err,
+    input logic [ 31:0] m_axi_araddr,
+    input logic [  7:0] m_axi_arlen,
+    input logic         m_axi_arvalid,
+    input logic         m_axi_arready,
+    input logic [  1:0] m_axi_rresp,
+    input logic [  3:0] m_axi_rid,
+    input logic         m_axi_rlast,
+    input logic         m_axi_rvalid,
+    input logic         m_axi_rready,
+    input logic         m_axi_wvalid,
+    input logic [  1:0] m_axi_bresp,
+    input logic [  3:0] m_axi_bid,
+    input logic         m_axi_bvalid,
+    input logic         m_axi_bready,
+    input logic         ctrl_seq_start,
+    input logic [159:0] seq_ir_d,
+    input logic [  8:0] seq_pc_d,
+    input logic         seq_valid_d,
+    input logic [ 17:0] top_sel_d,
+    input logic [  8:0] top_wsrc_d,
+    input logic [  5:0] xrd_in_en_d,
+    input logic [  2:0] xwr_wp_en_d,
+    input logic [  1:0] top_mac0_acc_d,
+    input logic         top_mac0_src_d,
+    input logic [  1:0] top_mac0_ptr_d,
+    input logic         top_mac0_cap_d,
+    input logic [  4:0] top_mac0_shift_d,
+    input logic [  1:0] top_mac1_acc_d,
+    input logic         top_mac1_src_d,
+    input logic [  1:0] top_mac1_ptr_d,
+    input logic         top_mac1_cap_d,
+    input logic [  4:0] top_mac1_shift_d,
+    input logic [  3:0] top_alu_op_d,
+    input logic [  1:0] top_alu_am_d,
+    input logic         mac0_sat_q,
+    input logic         mac1_sat_q,
+    input logic         alu_sat_q
 );
   `include "usp_defs.vh"
 
@@ -192,6 +216,15 @@ module usp_top_cover (
   c_err_end :
   cover property (@(posedge clk) disable iff (!rsync_rst_n)
       ctrl_state == USP_ST_ERROR && status_err_code == USP_ERR_END);
+  c_err_op :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n)
+      ctrl_state == USP_ST_ERROR && status_err_code == USP_ERR_OP);
+  c_err_wconf :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n)
+      ctrl_state == USP_ST_ERROR && status_err_code == USP_ERR_WCONF);
+  c_err_loop :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n)
+      ctrl_state == USP_ST_ERROR && status_err_code == USP_ERR_LOOP);
   c_err_held_after_fall :
   cover property (@(posedge clk) disable iff (!rsync_rst_n)
       ctrl_state == USP_ST_IDLE && !enable && status_err_code != USP_ERR_NONE);
@@ -232,6 +265,276 @@ module usp_top_cover (
   cover property (@(posedge clk) !rst_n && cov_result_seen_q && cov_state_hist_q == USP_ST_RUN);
   c_reset_in_write_burst :
   cover property (@(posedge clk) !rst_n && cov_result_seen_q && cov_wvalid_hist_q);
+
+  // ------------------------------------------------------------ instruction set at the top level
+  // Hit by the constrained-random programs (tb/top/rand_tests.txt); sections 4.4 to 4.9.
+  logic [ 3:0] cov_alu_op_e1_q;  // op of the instruction in ALU E1
+  logic [ 3:0] cov_alu_op_e2_q;  // op whose flag alu_sat_q shows (the cycle after E1)
+  logic        cov_loop_vld_q;  // enclosing-loop candidate: the last LOOP not inside another
+  logic [ 8:0] cov_loop_pc_q;
+  logic [ 8:0] cov_loop_end_q;
+  logic        cov_loop_d;
+  logic        cov_loop_inner_d;
+  logic [ 8:0] cov_loop_end_d;
+  logic [ 9:0] cov_loop_cnt_d;
+  logic [23:0] cov_rd_link_d;  // read link 4*input + port in use (section 4.9 layout)
+  logic [ 8:0] cov_wr_link_d;  // write link 3*port + fu in use
+  logic [ 3:0] cov_rd_port_d;
+  logic        cov_mac0_coef_d;
+  logic        cov_mac1_coef_d;
+  logic        cov_cap_other_d;
+
+  assign cov_loop_d = seq_valid_d &&
+      seq_ir_d[USP_F_SEQ_LSB+USP_F_SEQ_OP_OFS+:USP_F_SEQ_OP_W] == USP_SEQ_LOOP;
+  assign cov_loop_end_d = seq_ir_d[USP_F_SEQ_LSB+USP_F_SEQ_END_OFS+:USP_F_SEQ_END_W];
+  assign cov_loop_cnt_d = seq_ir_d[USP_F_SEQ_LSB+USP_F_SEQ_CNT_OFS+:USP_F_SEQ_CNT_W];
+  assign cov_loop_inner_d = cov_loop_d && cov_loop_vld_q && seq_pc_d > cov_loop_pc_q &&
+      seq_pc_d <= cov_loop_end_q;
+  assign cov_mac0_coef_d = top_mac0_acc_d != USP_ACC_HOLD && top_mac0_src_d == USP_MSRC_COEF;
+  assign cov_mac1_coef_d = top_mac1_acc_d != USP_ACC_HOLD && top_mac1_src_d == USP_MSRC_COEF;
+  assign cov_cap_other_d = (top_mac0_cap_d && top_mac0_shift_d != 5'd15 &&
+                            top_mac0_shift_d != 5'd20) ||
+      (top_mac1_cap_d && top_mac1_shift_d != 5'd15 && top_mac1_shift_d != 5'd20);
+
+  always_comb begin
+    integer i;
+    integer p;
+    cov_rd_port_d = 4'd0;
+    for (i = 0; i < 6; i = i + 1) begin
+      for (p = 0; p < 4; p = p + 1) begin
+        cov_rd_link_d[4*i+p] = xrd_in_en_d[i] && top_sel_d[3*i+:3] == 3'(p + 1);
+        if (cov_rd_link_d[4*i+p]) cov_rd_port_d[p] = 1'b1;
+      end
+    end
+    for (i = 0; i < 3; i = i + 1) begin
+      for (p = 0; p < 3; p = p + 1) begin
+        cov_wr_link_d[3*i+p] = xwr_wp_en_d[i] && top_wsrc_d[3*i+:3] == 3'(p + 1);
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rsync_rst_n) begin
+    if (!rsync_rst_n) begin
+      cov_alu_op_e1_q <= USP_ALU_NOP;
+      cov_alu_op_e2_q <= USP_ALU_NOP;
+      cov_loop_vld_q  <= 1'b0;
+      cov_loop_pc_q   <= 9'd0;
+      cov_loop_end_q  <= 9'd0;
+    end else begin
+      cov_alu_op_e1_q <= seq_valid_d ? top_alu_op_d : USP_ALU_NOP;
+      cov_alu_op_e2_q <= cov_alu_op_e1_q;
+      if (ctrl_seq_start) begin
+        cov_loop_vld_q <= 1'b0;
+      end else if (cov_loop_d && !cov_loop_inner_d) begin
+        cov_loop_vld_q <= 1'b1;
+        cov_loop_pc_q  <= seq_pc_d;
+        cov_loop_end_q <= cov_loop_end_d;
+      end
+    end
+  end
+
+  // ALU operations (4.6), then the saturation flag of each saturating one
+  c_isa_alu_add :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n)
+      seq_valid_d && top_alu_op_d == USP_ALU_ADD);
+  c_isa_alu_sub :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n)
+      seq_valid_d && top_alu_op_d == USP_ALU_SUB);
+  c_isa_alu_adds :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n)
+      seq_valid_d && top_alu_op_d == USP_ALU_ADDS);
+  c_isa_alu_subs :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n)
+      seq_valid_d && top_alu_op_d == USP_ALU_SUBS);
+  c_isa_alu_sra :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n)
+      seq_valid_d && top_alu_op_d == USP_ALU_SRA);
+  c_isa_alu_sls :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n)
+      seq_valid_d && top_alu_op_d == USP_ALU_SLS);
+  c_isa_alu_satn :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n)
+      seq_valid_d && top_alu_op_d == USP_ALU_SATN);
+  c_isa_alu_mov :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n)
+      seq_valid_d && top_alu_op_d == USP_ALU_MOV);
+  c_isa_alu_ldi :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n)
+      seq_valid_d && top_alu_op_d == USP_ALU_LDI);
+  c_isa_alu_sat_adds :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n)
+      alu_sat_q && cov_alu_op_e2_q == USP_ALU_ADDS);
+  c_isa_alu_sat_subs :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n)
+      alu_sat_q && cov_alu_op_e2_q == USP_ALU_SUBS);
+  c_isa_alu_sat_sls :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n)
+      alu_sat_q && cov_alu_op_e2_q == USP_ALU_SLS);
+  c_isa_alu_sat_satn :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n)
+      alu_sat_q && cov_alu_op_e2_q == USP_ALU_SATN);
+
+  // LD and ST addressing modes
+  c_isa_ld_imm :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n)
+      seq_valid_d && top_alu_op_d == USP_ALU_LD && top_alu_am_d == USP_AM_IMM);
+  c_isa_ld_pinc :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n)
+      seq_valid_d && top_alu_op_d == USP_ALU_LD && top_alu_am_d == USP_AM_PINC);
+  c_isa_ld_pset :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n)
+      seq_valid_d && top_alu_op_d == USP_ALU_LD && top_alu_am_d == USP_AM_PSET);
+  c_isa_st_imm :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n)
+      seq_valid_d && top_alu_op_d == USP_ALU_ST && top_alu_am_d == USP_AM_IMM);
+  c_isa_st_pinc :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n)
+      seq_valid_d && top_alu_op_d == USP_ALU_ST && top_alu_am_d == USP_AM_PINC);
+  c_isa_st_pset :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n)
+      seq_valid_d && top_alu_op_d == USP_ALU_ST && top_alu_am_d == USP_AM_PSET);
+
+  // MAC accumulate SUB, A x B products, coefficient pointer modes, captures, flags (4.5)
+  c_isa_mac0_sub :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n) top_mac0_acc_d == USP_ACC_SUB);
+  c_isa_mac1_sub :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n) top_mac1_acc_d == USP_ACC_SUB);
+  c_isa_mac0_src_b :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n)
+      top_mac0_acc_d != USP_ACC_HOLD && top_mac0_src_d == USP_MSRC_B);
+  c_isa_mac1_src_b :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n)
+      top_mac1_acc_d != USP_ACC_HOLD && top_mac1_src_d == USP_MSRC_B);
+  c_isa_mac0_ptr_hold :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n)
+      cov_mac0_coef_d && top_mac0_ptr_d == USP_PTR_HOLD);
+  c_isa_mac0_ptr_inc :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n)
+      cov_mac0_coef_d && top_mac0_ptr_d == USP_PTR_INC);
+  c_isa_mac0_ptr_set :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n)
+      cov_mac0_coef_d && top_mac0_ptr_d == USP_PTR_SET);
+  c_isa_mac1_ptr_hold :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n)
+      cov_mac1_coef_d && top_mac1_ptr_d == USP_PTR_HOLD);
+  c_isa_mac1_ptr_inc :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n)
+      cov_mac1_coef_d && top_mac1_ptr_d == USP_PTR_INC);
+  c_isa_mac1_ptr_set :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n)
+      cov_mac1_coef_d && top_mac1_ptr_d == USP_PTR_SET);
+  c_isa_cap_shift_other :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n) cov_cap_other_d);
+  c_isa_cap_shift_0 :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n)
+      (top_mac0_cap_d && top_mac0_shift_d == 5'd0) ||
+      (top_mac1_cap_d && top_mac1_shift_d == 5'd0));
+  c_isa_cap_shift_31 :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n)
+      (top_mac0_cap_d && top_mac0_shift_d == 5'd31) ||
+      (top_mac1_cap_d && top_mac1_shift_d == 5'd31));
+  c_isa_mac0_sat :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n) mac0_sat_q);
+  c_isa_mac1_sat :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n) mac1_sat_q);
+
+  // hardware loops (4.8)
+  c_isa_loop_count1 :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n) cov_loop_d && cov_loop_cnt_d == 10'd0);
+  c_isa_loop_count1024 :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n)
+      cov_loop_d && cov_loop_cnt_d == 10'd1023);
+  c_isa_loop_min_body :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n)
+      cov_loop_d && cov_loop_end_d == seq_pc_d + 9'd3);
+  c_isa_loop_nested :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n) cov_loop_inner_d);
+  c_isa_loop_nested_at_end :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n)
+      cov_loop_inner_d && cov_loop_end_d + 9'd1 == cov_loop_end_q);
+
+  // read ports, and one FU output moved through two write ports at once
+  c_isa_rd_port0 :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n) cov_rd_port_d[0]);
+  c_isa_rd_port1 :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n) cov_rd_port_d[1]);
+  c_isa_rd_port2 :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n) cov_rd_port_d[2]);
+  c_isa_rd_port3 :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n) cov_rd_port_d[3]);
+  c_isa_move_fanout :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n)
+      (xwr_wp_en_d[0] && xwr_wp_en_d[1] && top_wsrc_d[2:0] == top_wsrc_d[5:3]) ||
+      (xwr_wp_en_d[0] && xwr_wp_en_d[2] && top_wsrc_d[2:0] == top_wsrc_d[8:6]) ||
+      (xwr_wp_en_d[1] && xwr_wp_en_d[2] && top_wsrc_d[5:3] == top_wsrc_d[8:6]));
+
+  // every link of the all-ones build (4.9): read link 4*input + port, write link 3*port + fu
+  c_link_m0a_p0 :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n) cov_rd_link_d[0]);
+  c_link_m0a_p1 :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n) cov_rd_link_d[1]);
+  c_link_m0a_p2 :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n) cov_rd_link_d[2]);
+  c_link_m0a_p3 :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n) cov_rd_link_d[3]);
+  c_link_m0b_p0 :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n) cov_rd_link_d[4]);
+  c_link_m0b_p1 :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n) cov_rd_link_d[5]);
+  c_link_m0b_p2 :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n) cov_rd_link_d[6]);
+  c_link_m0b_p3 :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n) cov_rd_link_d[7]);
+  c_link_m1a_p0 :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n) cov_rd_link_d[8]);
+  c_link_m1a_p1 :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n) cov_rd_link_d[9]);
+  c_link_m1a_p2 :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n) cov_rd_link_d[10]);
+  c_link_m1a_p3 :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n) cov_rd_link_d[11]);
+  c_link_m1b_p0 :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n) cov_rd_link_d[12]);
+  c_link_m1b_p1 :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n) cov_rd_link_d[13]);
+  c_link_m1b_p2 :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n) cov_rd_link_d[14]);
+  c_link_m1b_p3 :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n) cov_rd_link_d[15]);
+  c_link_alua_p0 :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n) cov_rd_link_d[16]);
+  c_link_alua_p1 :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n) cov_rd_link_d[17]);
+  c_link_alua_p2 :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n) cov_rd_link_d[18]);
+  c_link_alua_p3 :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n) cov_rd_link_d[19]);
+  c_link_alub_p0 :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n) cov_rd_link_d[20]);
+  c_link_alub_p1 :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n) cov_rd_link_d[21]);
+  c_link_alub_p2 :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n) cov_rd_link_d[22]);
+  c_link_alub_p3 :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n) cov_rd_link_d[23]);
+  c_link_w0_mac0 :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n) cov_wr_link_d[0]);
+  c_link_w0_mac1 :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n) cov_wr_link_d[1]);
+  c_link_w0_alu :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n) cov_wr_link_d[2]);
+  c_link_w1_mac0 :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n) cov_wr_link_d[3]);
+  c_link_w1_mac1 :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n) cov_wr_link_d[4]);
+  c_link_w1_alu :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n) cov_wr_link_d[5]);
+  c_link_w2_mac0 :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n) cov_wr_link_d[6]);
+  c_link_w2_mac1 :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n) cov_wr_link_d[7]);
+  c_link_w2_alu :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n) cov_wr_link_d[8]);
 
 endmodule
 

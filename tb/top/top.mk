@@ -8,7 +8,7 @@ TOP_LIST     := tb/top/tests.txt
 TOP_CASES    := $(shell sed -e 's/\#.*//' $(TOP_LIST) 2>/dev/null | awk 'NF{print $$2}' | sort -u)
 TOP_TB_FILES := tb/top/usp_axi_mem.sv tb/top/usp_sensor.sv tb/top/usp_tick_gen.sv \
                 tb/top/usp_scoreboard.sv tb/top/usp_interval_mon.sv tb/top/tb_top.sv
-TOP_SVA_DEPS := tb/top/tb_top_sva.sv tb/checkers/usp_axi_chk.sv
+TOP_SVA_DEPS := tb/top/tb_top_sva.sv tb/top/tb_top_cover.sv tb/checkers/usp_axi_chk.sv
 TOP_ICARUS_TESTS := dct_main dct_budget dct_reset bad_reg
 TOP_ICARUS_CMP := dct_main
 TOP_RUNS     := $(foreach m,$(MASKS),$(foreach t,$(TOP_TESTS),top-run/$(m)/$(t)))
@@ -29,6 +29,7 @@ top-tests:
 	@$(MAKE) --no-print-directory top-build top-cases
 	@$(MAKE) --no-print-directory -j$(JOBS) top-runs top-icarus
 	@$(MAKE) --no-print-directory top-cmp
+	@$(MAKE) --no-print-directory rand-tests
 	@echo "top-tests: PASS"
 
 top-build: $(TOP_BUILD)/trimmed/sim $(TOP_BUILD)/full/sim $(TOP_BUILD)/icarus/sim.vvp
