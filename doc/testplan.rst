@@ -110,9 +110,11 @@ bus read after the error, and the code held after enable falls.
 
 Random programs. ``make rand-tests`` (part of ``make top-tests``) runs the cases of
 ``tb/top/rand_tests.txt``, each drawn from a fixed seed by ``model/usp_randcases.py`` with the
-generator ``model/usp_randprog.py``: 28 programs that use only the links of the trimmed mask
-(run on both builds, dumps compared byte for byte), 16 that use every link (all-ones build only)
-and 11 illegal images, 55 cases and 94 runs in all.
+generator ``model/usp_randprog.py``: 32 programs that use only the links of the trimmed mask
+(run on both builds, dumps compared byte for byte), 18 that use every link (all-ones build only)
+and 13 illegal images (both builds), 63 cases and 108 runs in all; 12 of the trimmed-links
+programs, 8 of the all-links ones and 6 of the illegal images have a rotating register region
+(``rot on`` in the list).
 
 * Legal programs. Loop layouts: none, one, two in sequence, nested to depth 2 (one or two inner
   loops, an inner loop right behind the outer LOOP and one ending one word before the outer
@@ -124,7 +126,9 @@ and 11 illegal images, 55 cases and 94 runs in all.
   count): every ALU op, LD and ST in IMM, PINC and PSET, LDI of extreme and random values, MAC
   START/ADD/SUB/HOLD chains, A x coefficient and A x B, pointer HOLD, INC and SET, captures with
   every shift 0..31, operands held with NONE, one FU moved through two write ports, all four
-  read ports, random unused fields (read codes of unused ports, destinations of idle write
+  read ports, with rotation a region of 1, 2..8, 9..30, 31 or 32 registers and random steps
+  (base wraps included; read codes and write destinations chosen through the current base),
+  random unused fields (read codes of unused ports, destinations of idle write
   ports, LD/ST immediate bits above the address, the LOOP and END words' other fields).
   Coefficient tables of 0, 1..40, random and 1,024 entries with extreme and random values;
   half of the programs use fewer saturating shifts, so that saturation depends on the frame.
@@ -139,9 +143,10 @@ and 11 illegal images, 55 cases and 94 runs in all.
   ``result_sat`` per frame and sticky ``status_sat`` as the model's), every tick was accepted,
   every result was good and written, and the interval of every frame equals the model's L.
 * Illegal images: one field of one word of a legal trimmed-links program changed into REG,
-  UNIT, LINK, OP, WCONF, LOOP (a LOOP's end too short, past N - 2 or not before the enclosing
-  loop's end, or a NOP word turned into a LOOP with its random end) or END (early, missing),
-  accepted only when the packer's validation gives that code at that word on both builds.
+  UNIT, LINK, OP, ROT (a step with RSZ 0, a step not below RSZ), WCONF, LOOP (a LOOP's end
+  too short, past N - 2 or not before the enclosing loop's end, or a NOP word turned into a
+  LOOP with its random end) or END (early, missing), accepted only when the packer's
+  validation gives that code at that word on both builds.
   LINK names a link absent in the trimmed mask; the image fails with LINK on the trimmed build
   and, on the all-ones build, loads and runs against the model (the mutated program is checked
   free of program errors first).
@@ -184,7 +189,8 @@ modes, shifts other than 15 and 20 (4.5, 4.6)               ADD/SUB/ADDS/SUBS: r
 latency edges of 4.4, operand hold, write-port fan-out      rnd_t*, rnd_f*
 loops: counts 1 and 1,024, nesting, minimum body (4.8)      rnd_t*, rnd_f*
 read ports 2 and 3, every link of the all-ones build        rnd_f*
-OP, WCONF, LOOP at the top; REG, UNIT, END, LINK random     rnd_bad_*
+OP, ROT, WCONF, LOOP at the top; REG, UNIT, END, LINK       rnd_bad_*
+rotating register region: RSZ classes, steps (4.10)         rnd_t21..32, rnd_f11..18
 =========================================================  ===============================
 
 4. Bound invariants (Verilator only)
@@ -223,12 +229,25 @@ spectrum bit flipped (dct_main), L one cycle longer (dct_main), write errors not
 pin not 0 in reset (dct_reset), error index off by one (bad_reg, bad_end); and with a wrong L and
 N given to the bound invariants (both fire).
 
+The random set was run on the all-ones build against eight such faults, one at a time; of its 36
+runs there that load and run today (the rotating ones aside), these failed: MAC SUB accumulating
+as ADD (20), MAC pointer SET leaving the pointer at imm instead of imm + 1 (25), read port 3
+addressed with port 2's code (10), SATN never clamping (17), SUBS never clamping (2), ALU PSET
+leaving the pointer at imm (26), the sequencer dropping the outer loop when an inner one ends
+(12), a count-1,024 loop running 1,023 times (7).
+
 7. Not covered
 ==============
 
 A late drain (a spectrum write still active when a later tick would give its bank to the ALU) and
 the third-request drop in ``usp_axi_wr`` are not provoked at the top: the specification leaves
 the written data open in that case.
+
+The rotating register region (specification 4.10) does not run at the top yet: the RTL rejects an
+image with RSZ > 0 with HEADER and does not check rule ROT, so the random cases with rotation
+and the ROT images are listed in ``tests/known_failures.txt``, and the cover points of rotation
+(a step, a base wrap, the RSZ classes, ``c_err_rot``) are not in ``tb_top_cover.sv``: they need
+``usp_rot``'s base and the loader's RSZ, which the RTL does not have.
 
 8. Coverage
 ===========
@@ -358,7 +377,7 @@ cover point                         scenario                                    
 ``c_isa_loop_nested_at_end``        inner loop ending one word before the outer   rnd_t*, rnd_f*
 ``c_isa_rd_port0``                  an FU input fed by read port 0                every frame test
 ``c_isa_rd_port1``                  an FU input fed by read port 1                every frame test
-``c_isa_rd_port2``                  an FU input fed by read port 2                rnd_f*
+``c_isa_rd_port2``                  an FU input fed by read port 2                rnd_t*, rnd_f*
 ``c_isa_rd_port3``                  an FU input fed by read port 3                rnd_f*
 ``c_isa_move_fanout``               one FU output moved by two write ports        rnd_f*
 ``c_link_m0a_p0``                   read link 0: MAC0.A from read port 0          rnd_t*, rnd_f*
@@ -371,7 +390,7 @@ cover point                         scenario                                    
 ``c_link_m0b_p3``                   read link 7: MAC0.B from read port 3          rnd_f*
 ``c_link_m1a_p0``                   read link 8: MAC1.A from read port 0          rnd_t*, rnd_f*
 ``c_link_m1a_p1``                   read link 9: MAC1.A from read port 1          rnd_f*
-``c_link_m1a_p2``                   read link 10: MAC1.A from read port 2         rnd_f*
+``c_link_m1a_p2``                   read link 10: MAC1.A from read port 2         rnd_t*, rnd_f*
 ``c_link_m1a_p3``                   read link 11: MAC1.A from read port 3         rnd_f*
 ``c_link_m1b_p0``                   read link 12: MAC1.B from read port 0         rnd_f*
 ``c_link_m1b_p1``                   read link 13: MAC1.B from read port 1         rnd_f*

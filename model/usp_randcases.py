@@ -78,12 +78,6 @@ def run_args(rng, seed, ticks, channels):
                                           rng.choice((0, 3, 40, 200)), prog_base, stride))
 
 
-def image_words(words, coef0, coef1, rsz):
-    header = [isa.IMAGE_MAGIC, isa.IMAGE_VERSION | (rsz << isa.HDR_RSZ_LSB), len(words),
-              len(coef0) | (len(coef1) << 16)]
-    return usp_image.pack_raw(header, words, coef0, coef1)
-
-
 def build_case(entry, outdir, trimmed_mask):
     """Writes one case; returns its summary line."""
     seed = entry["seed"]
@@ -93,7 +87,10 @@ def build_case(entry, outdir, trimmed_mask):
     frames_by_n = rp.random_frames(random.Random(seed * 31 + 5), ticks)
     kind = entry["kind"]
     flavour = "full" if kind == "full" else "trimmed"
-    prog = rp.generate(seed, flavour, trimmed_mask, n_frames=ticks, rotation=entry["rot"],
+    rotation = entry["rot"]
+    if rotation and kind == "bad-ROT":
+        rotation = rng.choice((1, rng.randint(2, 31), 31))  # a region a step can overrun
+    prog = rp.generate(seed, flavour, trimmed_mask, n_frames=ticks, rotation=rotation,
                        frames=frames_by_n)
     words = prog.words
     errors = {"trimmed": rp.validate(words, trimmed_mask, prog.rsz),
@@ -120,7 +117,7 @@ def build_case(entry, outdir, trimmed_mask):
         flags = [bool(r.sat) for r in results]
         latency = prog.L
     os.makedirs(outdir, exist_ok=True)
-    usp_image.write_hex(image_words(words, prog.coef0, prog.coef1, prog.rsz),
+    usp_image.write_hex(usp_image.pack(words, prog.coef0, prog.coef1, prog.rsz),
                         os.path.join(outdir, "image.hex"))
     order = usp_cases.by_channel
     with open(os.path.join(outdir, "frames.hex"), "w", encoding="ascii") as handle:

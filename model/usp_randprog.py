@@ -19,7 +19,8 @@ the case and must report no error; a seed whose program fails that check is draw
 a derived seed (reported in RandProgram.attempts).
 
 Flavours: "full" uses every link of the all-ones build, "trimmed" only the links present in a
-given (trimmed) mask, so that it is legal on both builds.
+given (trimmed) mask, so that it is legal on both builds. Rotation (section 4.10): RSZ 0, or a
+region of 1, 2..8, 9..30, 31 or 32 registers with random steps below RSZ.
 """
 
 import os
@@ -654,9 +655,9 @@ def _coef_count(rng):
 
 
 def _rsz_choice(rng):
-    """Rotation off, or a region class: 1 (base stays 0), small, middle, 31, the whole file."""
-    return _weighted(rng, [(0, 4), (1, 1), (rng.randint(2, 8), 2), (rng.randint(9, 30), 2),
-                           (31, 1), (isa.NREG, 2)])
+    """A region class: 1 (no step is legal), small, middle, 31, the whole file."""
+    return _weighted(rng, [(1, 1), (rng.randint(2, 8), 3), (rng.randint(9, 30), 3), (31, 1),
+                           (isa.RSZ_MAX, 2)])
 
 
 def _run_all(rows, ncoef, rsz, n_frames, proposer=None, generated=None):
@@ -734,7 +735,10 @@ def _try_generate(seed, flavour, mask, n_frames, frames, rotation):
     ncoef = [_coef_count(rng), _coef_count(rng)]
     coef0 = _coef_table(rng, ncoef[0])
     coef1 = _coef_table(rng, ncoef[1])
-    rsz = _rsz_choice(rng) if rotation else 0
+    if rotation is True:
+        rsz = _rsz_choice(rng)
+    else:
+        rsz = int(rotation or 0)
     proposer = _Proposer(rng, links, _style(rng, flavour))
     generated = [False] * len(rows)
     _run_all(rows, ncoef, rsz, n_frames, proposer, generated)
@@ -798,13 +802,16 @@ def random_frames(rng, count):
 
 
 def generate(seed, flavour, trimmed_mask, n_frames=6, rotation=None, frames=None):
-    """A legal program of the flavour ("full": all links, "trimmed": links of trimmed_mask);
-    rotation None follows what the model supports. frames (n_frames lists of 32 samples) are
-    the case's input frames the simulator checks the program on; random when None."""
+    """A legal program of the flavour ("full": all links, "trimmed": links of trimmed_mask).
+    rotation: False (RSZ 0), True (a random region class), an RSZ value, or None (True when
+    the model knows rotation). frames (n_frames lists of 32 samples) are the case's input
+    frames the simulator checks the program on; random when None."""
     if flavour not in ("full", "trimmed"):
         raise ValueError("flavour is full or trimmed")
     if rotation is None:
         rotation = model_has_rotation()
+    if rotation is not False and rotation != 0 and not model_has_rotation():
+        raise ValueError("the model does not know the rotating register region")
     mask = isa.LINK_MASK_ALL if flavour == "full" else trimmed_mask
     if frames is None:
         frames = random_frames(random.Random(seed ^ 0x5A5A), n_frames)

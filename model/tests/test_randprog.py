@@ -20,11 +20,13 @@ def frames_for(seed, count):
     return rp.random_frames(random.Random(seed), count)
 
 
+@pytest.mark.parametrize("rotation", [False, True])
 @pytest.mark.parametrize("flavour", ["trimmed", "full"])
 @pytest.mark.parametrize("seed", SEEDS)
-def test_legal_programs(flavour, seed):
+def test_legal_programs(flavour, seed, rotation):
     frames = frames_for(seed, 4)
-    prog = rp.generate(seed, flavour, TRIMMED, n_frames=4, frames=frames)
+    prog = rp.generate(seed, flavour, TRIMMED, n_frames=4, frames=frames, rotation=rotation)
+    assert (prog.rsz != 0) == rotation
     # the abstract state of the generator agrees with the simulator at the first attempt
     assert prog.attempts == 1
     assert rp.validate(prog.words, prog.mask, prog.rsz) == (0, 0)
@@ -39,8 +41,8 @@ def test_legal_programs(flavour, seed):
 
 
 def test_generator_is_deterministic():
-    first = rp.generate(11, "full", TRIMMED, n_frames=3)
-    second = rp.generate(11, "full", TRIMMED, n_frames=3)
+    first = rp.generate(11, "full", TRIMMED, n_frames=3, rotation=True)
+    second = rp.generate(11, "full", TRIMMED, n_frames=3, rotation=True)
     assert first.words == second.words and first.coef0 == second.coef0
 
 
@@ -48,7 +50,7 @@ def test_confirm_catches_a_broken_program():
     """The simulator check is not a formality: a read moved one word ahead of its write
     (latency broken) is reported."""
     frames = frames_for(3, 2)
-    prog = rp.generate(3, "full", TRIMMED, n_frames=2, frames=frames)
+    prog = rp.generate(3, "full", TRIMMED, n_frames=2, frames=frames, rotation=False)
     broken = rp.RandProgram(prog.seed, prog.flavour, prog.mask, [dict(r) for r in prog.rows],
                             prog.coef0, prog.coef1, prog.rsz, prog.layout, 2)
     for row in broken.rows:
@@ -60,10 +62,12 @@ def test_confirm_catches_a_broken_program():
         rp.confirm(broken, frames)
 
 
-@pytest.mark.parametrize("err_class", [c for c in rp.ERROR_CLASSES if c != "ROT"])
-def test_mutations(err_class):
+@pytest.mark.parametrize("rotation", [False, 13])
+@pytest.mark.parametrize("err_class", rp.ERROR_CLASSES)
+def test_mutations(err_class, rotation):
     frames = frames_for(5, 3)
-    prog = rp.generate(5, "trimmed", TRIMMED, n_frames=3, frames=frames)
+    prog = rp.generate(5, "trimmed", TRIMMED, n_frames=3, frames=frames, rotation=rotation)
+    assert prog.rsz == (rotation or 0)
     bad = rp.mutate(prog, err_class, TRIMMED, 5, frames)
     code = rp.ERR_BY_NAME[err_class]
     assert sum(a != b for a, b in zip(bad.words, prog.words)) == 1
@@ -76,3 +80,9 @@ def test_mutations(err_class):
         assert bad.expect["full"] == (0, 0)
     else:
         assert bad.expect["full"] == (code, bad.index)
+
+
+def test_rotation_is_exercised():
+    """Steps and base wraps occur in rotating programs; the rotation statistics count them."""
+    prog = rp.generate(41, "trimmed", TRIMMED, n_frames=2, rotation=32)
+    assert prog.stats["rot_step"] > 0 and prog.stats["rot_wrap"] > 0

@@ -9,6 +9,7 @@ TOP_CASES    := $(shell sed -e 's/\#.*//' $(TOP_LIST) 2>/dev/null | awk 'NF{prin
 TOP_TB_FILES := tb/top/usp_axi_mem.sv tb/top/usp_sensor.sv tb/top/usp_tick_gen.sv \
                 tb/top/usp_scoreboard.sv tb/top/usp_interval_mon.sv tb/top/tb_top.sv
 TOP_SVA_DEPS := tb/top/tb_top_sva.sv tb/top/tb_top_cover.sv tb/checkers/usp_axi_chk.sv
+TOP_RTL_INC  := $(wildcard rtl/include/*.vh rtl/include/*/*.vh)
 TOP_ICARUS_TESTS := dct_main dct_budget dct_reset bad_reg
 TOP_ICARUS_CMP := dct_main
 TOP_RUNS     := $(foreach m,$(MASKS),$(foreach t,$(TOP_TESTS),top-run/$(m)/$(t)))
@@ -41,7 +42,10 @@ $(BUILD)/cases/%/case.txt: $(MODEL_SRC)
 	$(PYTHON) model/usp_cases.py $* $(BUILD)/cases/$*
 
 # Verilator: assertions on (bound AXI checker and engine invariants), random initial state.
-$(TOP_BUILD)/%/sim: $(RTL_SRC) rtl/usp_%.f $(TOP_TB_FILES) $(TOP_SVA_DEPS) tb/top/top.mk
+# Verilator skips a build whose inputs did not change without touching the binary, hence the
+# touch (the include files are prerequisites of both builds).
+$(TOP_BUILD)/%/sim: $(RTL_SRC) $(TOP_RTL_INC) rtl/usp_%.f $(TOP_TB_FILES) $(TOP_SVA_DEPS) \
+    tb/top/top.mk
 	@mkdir -p $(TOP_BUILD)/$*
 	@echo "== verilator tb_top ($*)"
 	@$(VERILATOR) $(VL_TB_FLAGS) --timescale 1ns/1ps -f rtl/usp_$*.f +incdir+tb/top \
@@ -49,9 +53,10 @@ $(TOP_BUILD)/%/sim: $(RTL_SRC) rtl/usp_%.f $(TOP_TB_FILES) $(TOP_SVA_DEPS) tb/to
 	    tb/checkers/usp_axi_chk.sv $(TOP_TB_FILES) --top-module tb_top \
 	    -Mdir $(TOP_BUILD)/$*/obj -o ../sim > $(TOP_BUILD)/$*/build.log 2>&1 \
 	    || { tail -40 $(TOP_BUILD)/$*/build.log; echo "tb_top ($*): BUILD FAIL"; exit 1; }
+	@touch $@
 
 # Icarus 13: trimmed mask, plain modules only (no bound checkers).
-$(TOP_BUILD)/icarus/sim.vvp: $(RTL_SRC) rtl/usp_trimmed.f $(TOP_TB_FILES) tb/top/top.mk
+$(TOP_BUILD)/icarus/sim.vvp: $(RTL_SRC) $(TOP_RTL_INC) rtl/usp_trimmed.f $(TOP_TB_FILES) tb/top/top.mk
 	@mkdir -p $(TOP_BUILD)/icarus
 	@echo "== iverilog tb_top (trimmed)"
 	@grep -v '^//' rtl/usp_trimmed.f > $(TOP_BUILD)/icarus/files.f
