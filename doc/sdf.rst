@@ -123,8 +123,8 @@ in both modes: ``cap_valid_q`` is high for the one cycle after *c_k*, with ``cap
 4.1 Internal mode (CLK.MODE = 0)
 --------------------------------
 
-``sdf_clkgen`` divides clk by ``2H``, ``H = GCTRL.MCLK_DIV + 2`` (ratio 4..128, 20 MHz down to
-625 kHz): ``sdf_mclk_out`` rises at edge *e*, falls at *e + H*, rises again at *e + 2H*. *H* is
+``sdf_clkgen`` divides clk by ``2H``, ``H = GCTRL.MCLK_DIV + 2`` (ratio 4..130, 20 MHz down to
+615 kHz): ``sdf_mclk_out`` rises at edge *e*, falls at *e + H*, rises again at *e + 2H*. *H* is
 taken at each rising edge, so a new MCLK_DIV acts from the next period. MCLK_EN 0 -> 1 written
 at edge *w* gives the first rising edge at *w + 1*. MCLK_EN 1 -> 0 lets the current period finish
 (high and low phase) and the output stays low; set again before that, it runs on seamlessly.

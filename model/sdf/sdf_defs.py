@@ -46,7 +46,7 @@ THR_W = 16  # signed thresholds
 HYST_W = 16  # unsigned hysteresis
 
 # ---------------------------------------------------------------- clocks, supervision
-MCLK_DIV_W = 6  # ratio 2 x (MCLK_DIV + 2) = 4..128
+MCLK_DIV_W = 6  # ratio 2 x (MCLK_DIV + 2) = 4..130
 MCLK_HALF_OFS = 2  # half period H = MCLK_DIV + 2
 SDLY_W = 7  # internal sample delay 0..127
 TIMEOUT_W = 16  # missing-clock timeout, clk cycles, 0 off

@@ -43,7 +43,7 @@ localparam integer SDF_THR_W = 16;  // signed thresholds
 localparam integer SDF_HYST_W = 16;  // unsigned hysteresis
 
 // ---------------------------------------------------------------- clocks, supervision
-localparam integer SDF_MCLK_DIV_W = 6;  // ratio 2 x (MCLK_DIV + 2) = 4..128
+localparam integer SDF_MCLK_DIV_W = 6;  // ratio 2 x (MCLK_DIV + 2) = 4..130
 localparam integer SDF_MCLK_HALF_OFS = 2;  // half period H = MCLK_DIV + 2
 localparam integer SDF_SDLY_W = 7;  // internal sample delay 0..127
 localparam integer SDF_TIMEOUT_W = 16;  // missing-clock timeout, clk cycles, 0 off
