@@ -194,7 +194,8 @@ cycle (the cycle after *c_k*) is one in which the filter runs and has started:
 
 * Start: EN and DF_EN become 1 with a CTRL write ending at edge *w*: bit 0 is the first bit with
   ``c_k >= w`` (the capture itself starts at *w + 1* when EN rises in that write). With
-  CTRL.SYNC_EN = 1 at the start, the filter waits for the first sync event instead.
+  CTRL.SYNC_EN = 1 at the start, the filter waits for the first sync event instead; a CTRL
+  write ending at *w* that clears SYNC_EN while it waits starts it as above (``c_k >= w``).
 * Sync event: a rising edge on ``sdf_sync_in`` (first synchronizer flop high at edge *g*, low at
   *g - 1*) or a write of SYNC_CMD.SW_SYNC ending at edge *w*. ``regs_sync_pulse`` is high in the
   cycle after edge *g + 2* (pin) or *w* (software). Every channel whose filter runs and has
