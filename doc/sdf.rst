@@ -227,8 +227,9 @@ edge     stage (service cycle ends at edge a)
 c+1..4   ``sdf_integ``: integrator *s* updated at *c + s*; bits are pipelined, not blocked
 c+5      snapshot of ``I_N`` with newest bit and tags; request pending (``integ_req_q``)
 a        service cycle is the one after edge a, a in c+5 .. c+12: slot = channel, ``comb_ack``
-a+1      snapshot, history, ORD, OFS, SHIFT of the channel registered
-a+2..5   comb stage *s* at *a + 1 + s* (stages above N pass the value), history write-back
+a+1      snapshot, ORD, OFS, SHIFT of the channel registered
+a+2..5   comb stage *s* at *a + 1 + s* reads and rewrites the channel's ``z_s`` (stages above N
+         pass the value)
 a+6      33 -> 34-bit fix-up (5.2), ``raw - DF_OFS`` (35 bits)
 a+7      arithmetic shift, saturation: ``comb_valid_q`` for one cycle
 a+8      FIFO write
@@ -236,7 +237,7 @@ a+8      FIFO write
 
 Latency bound (checked by the tests): the sample is presented on ``sdf_out_*`` no later than
 edge ``c_k + SDF_DF_LAT_MAX`` (24) after the capture of its last bit, when the FIFO is empty and
-the sink ready. The table gives ``c_k + 13 .. c_k + 21``; the exact value depends on the slot.
+the sink ready. The table gives ``c_k + 13 .. c_k + 20``; the exact value depends on the slot.
 
 6. Comparator filter
 ====================
