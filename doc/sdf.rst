@@ -298,8 +298,9 @@ detected active edge of ``sdf_mclk_in[c]`` in external mode.
   *w* of the CTRL write that set EN. With no capture at edges *c + 1 .. c + T*, live LOSS sets at
   edge *c + T + 1*; the next capture *c'* clears it at *c' + 1*.
 * Stuck data, SUP.STUCK_N = N (8 bits, 0 = off): the run length counts equal consecutive captured
-  bits since EN (first bit: 1; saturates at 255). Live STUCK sets at ``c_k + 1`` when bit *k* makes
-  the run reach N, and clears at ``c_j + 1`` for the next bit *j* that differs.
+  bits since EN (first bit: 1; saturates at 255). Live STUCK is the run of the last bit at least
+  N: it sets at ``c_k + 1`` when bit *k* makes the run reach N, and clears at ``c_j + 1`` for the
+  next bit *j* that differs (with N = 1 it stays set from the first bit on).
 
 Sticky LOSS and STUCK set one edge after their live flag rises, ``SDF_SUP_LAT`` = 2 edges after
 *c + T* (loss) or *c_k* (stuck); ``sdf_irq`` rises one edge later.
