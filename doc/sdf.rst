@@ -335,7 +335,7 @@ cycle) a sink ready 3 cycles in 4 does.
 ----------------
 
 ``PREADY`` is always 1. ``PRDATA`` and ``PSLVERR`` are flops loaded at the edge that ends the
-setup phase and cleared at the edge that ends the access phase; a write acts at the edge that
+setup phase and cleared at the edge that ends the access phase (``PRDATA`` is 0 for a write); a write acts at the edge that
 ends the access phase. Byte lanes with ``PSTRB`` 0 keep their bits; range checks look at the
 merged word. Reserved bits read 0 and ignore writes. ``PSLVERR`` = 1, with no state change, for:
 

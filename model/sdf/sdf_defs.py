@@ -90,6 +90,7 @@ A_LIVE = 0x030
 A_CH_BASE = 0x100
 A_CH_STRIDE = 0x020
 A_CH_END = 0x200  # first address after the channel blocks
+A_CH_OFS_W = 5  # offset bits inside a channel block (stride 0x20)
 O_CTRL = 0x00
 O_CLK = 0x04
 O_DF = 0x08

@@ -89,6 +89,7 @@ localparam [11:0] SDF_A_LIVE = 12'h030;
 localparam [11:0] SDF_A_CH_BASE = 12'h100;
 localparam [11:0] SDF_A_CH_STRIDE = 12'h020;
 localparam [11:0] SDF_A_CH_END = 12'h200;  // first address after the channel blocks
+localparam integer SDF_A_CH_OFS_W = 5;  // offset bits inside a channel block (stride 0x20)
 localparam [4:0] SDF_O_CTRL = 5'h00;
 localparam [4:0] SDF_O_CLK = 5'h04;
 localparam [4:0] SDF_O_DF = 5'h08;

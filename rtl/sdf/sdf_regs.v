@@ -1,0 +1,492 @@
+// Sigma-delta front end register bank (sigma-delta front end specification, section 9): APB4
+// slave without wait states, settings locked while a channel runs, sticky status with write one
+// to clear, interrupt enables, the level interrupt and the sync event.
+module sdf_regs (
+    input  wire         clk,
+    input  wire         rst_n,
+    // APB4 slave
+    input  wire         PSEL,
+    input  wire         PENABLE,
+    input  wire         PWRITE,
+    input  wire [ 11:0] PADDR,
+    input  wire [ 31:0] PWDATA,
+    input  wire [  3:0] PSTRB,
+    // verilator lint_off UNUSEDSIGNAL
+    // no protected registers: the protection type does not change any access
+    input  wire [  2:0] PPROT,
+    // verilator lint_on UNUSEDSIGNAL
+    output wire [ 31:0] PRDATA,
+    output wire         PREADY,
+    output wire         PSLVERR,
+    // status sources
+    input  wire         sync_pin_q,
+    input  wire [  7:0] cmp_hi_q,
+    input  wire [  7:0] cmp_lo_q,
+    input  wire [  7:0] sup_loss_q,
+    input  wire [  7:0] sup_stuck_q,
+    input  wire [  7:0] fifo_drop_q,
+    input  wire [  4:0] fifo_level_q,
+    input  wire         comb_valid_q,
+    input  wire [  2:0] comb_chan_q,
+    input  wire [ 15:0] comb_data_q,
+    input  wire         comb_sat_q,
+    output reg          regs_irq_q,
+    // settings
+    output reg          regs_mclk_en,
+    output reg  [  5:0] regs_mclk_div,
+    output reg  [  7:0] regs_ch_en,
+    output reg  [  7:0] regs_df_run,
+    output reg  [  7:0] regs_cmp_run,
+    output reg  [  7:0] regs_sync_en,
+    output reg          regs_sync_pulse,
+    output reg  [  7:0] regs_mode,
+    output reg  [  7:0] regs_ckpol,
+    output reg  [ 55:0] regs_sdly,
+    output reg  [ 23:0] regs_df_ord,
+    output reg  [ 63:0] regs_df_ratio_m1,
+    output reg  [ 39:0] regs_df_shift,
+    output reg  [255:0] regs_df_ofs,
+    output reg  [ 15:0] regs_cmp_ord,
+    output reg  [ 39:0] regs_cmp_ratio_m1,
+    output reg  [127:0] regs_cmp_hyst,
+    output reg  [127:0] regs_thr_hi,
+    output reg  [127:0] regs_thr_lo,
+    output reg  [127:0] regs_timeout,
+    output reg  [ 63:0] regs_stuck_n
+);
+  // verilator lint_off UNUSEDPARAM
+  // shared definitions: each unit uses only a subset
+  `include "sdf_defs.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  localparam integer REGS_DW = SDF_APB_DW;
+  localparam integer REGS_CW = SDF_CH_W;
+  localparam integer REGS_DORD_W = SDF_F_DF_ORD_W;
+  localparam integer REGS_DRAT_W = SDF_F_DF_RATIO_W;
+  localparam integer REGS_CORD_W = SDF_F_CMP_ORD_W;
+  localparam integer REGS_CRAT_W = SDF_F_CMP_RATIO_W;
+  localparam integer REGS_THR_LVL_W = SDF_FIFO_LVL_W;
+  localparam [REGS_DORD_W-1:0] REGS_DF_ORD_MIN = SDF_DF_ORD_MIN[REGS_DORD_W-1:0];
+  localparam [REGS_DORD_W-1:0] REGS_DF_ORD_MAX = SDF_DF_ORD_MAX[REGS_DORD_W-1:0];
+  localparam integer REGS_DF_RATIO_M1_MIN_I = SDF_DF_RATIO_MIN - 1;
+  localparam [REGS_DRAT_W-1:0] REGS_DF_RATIO_M1_MIN = REGS_DF_RATIO_M1_MIN_I[REGS_DRAT_W-1:0];
+  localparam [REGS_DW-1:0] REGS_ZERO = {REGS_DW{1'b0}};
+
+  // ---------------------------------------------------------------- state
+  reg  [           REGS_DW-1:0] regs_prdata_q;
+  reg                           regs_pslverr_q;
+  reg  [    REGS_THR_LVL_W-1:0] regs_fifo_thr_q;
+  reg  [           REGS_DW-1:0] regs_status_q;
+  reg  [           SDF_NCH-1:0] regs_status2_q;
+  reg  [           REGS_DW-1:0] regs_irq_en_q;
+  reg  [             SDF_NCH:0] regs_irq_en2_q;  // 7:0 OVF, 8 FIFO level
+  reg  [           REGS_DW-1:0] regs_live_prev_q;  // live flags one edge earlier
+  reg                           regs_pin_prev_q;  // synchronized sync pin one edge earlier
+  reg  [           SDF_NCH-1:0] regs_df_en_q;
+  reg  [           SDF_NCH-1:0] regs_cmp_en_q;
+  reg  [SDF_NCH*SDF_DATA_W-1:0] regs_data_q;
+  reg  [           SDF_NCH-1:0] regs_data_sat_q;
+
+  // ---------------------------------------------------------------- decode
+  wire                          regs_setup;
+  wire                          regs_access;
+  wire [           REGS_DW-1:0] regs_wmask;
+  wire                          regs_aligned;
+  wire                          regs_hit_id;
+  wire                          regs_hit_gctrl;
+  wire                          regs_hit_sync_cmd;
+  wire                          regs_hit_fifo_ctrl;
+  wire                          regs_hit_fifo_stat;
+  wire                          regs_hit_irq_sum;
+  wire                          regs_hit_status;
+  wire                          regs_hit_status2;
+  wire                          regs_hit_irq_en;
+  wire                          regs_hit_irq_en2;
+  wire                          regs_hit_live;
+  wire                          regs_hit_ch;
+  wire                          regs_mapped;
+  wire [           REGS_CW-1:0] regs_ch_idx;
+  wire [    SDF_A_CH_OFS_W-1:0] regs_ch_off;
+  wire                          regs_ch_settings;
+  wire                          regs_ch_read_only;
+  wire [       REGS_DORD_W-1:0] regs_new_df_ord;
+  wire [       REGS_DRAT_W-1:0] regs_new_df_ratio;
+  wire [       REGS_CORD_W-1:0] regs_new_cmp_ord;
+  wire                          regs_err_unmapped;
+  wire                          regs_err_read_only;
+  wire                          regs_err_locked;
+  wire                          regs_err_range;
+  wire                          regs_err;
+  wire                          regs_wr;
+  wire [           SDF_NCH-1:0] regs_wr_ch;
+  // ---------------------------------------------------------------- read words
+  wire [           REGS_DW-1:0] regs_live;
+  wire [           REGS_DW-1:0] regs_live_rise;
+  wire                          regs_fifo_cond;
+  wire [           SDF_NCH-1:0] regs_ch_sum;
+  wire [           REGS_DW-1:0] regs_rd_global;
+  wire [   SDF_NCH*REGS_DW-1:0] regs_ch_rd_word;
+  wire [           REGS_DW-1:0] regs_rd_word;
+  wire [           REGS_DW-1:0] regs_w1c;
+  wire [           REGS_DW-1:0] regs_gctrl_w;
+  wire [           REGS_DW-1:0] regs_fifo_ctrl_w;
+  wire [           REGS_DW-1:0] regs_fifo_stat_w;
+  wire [           REGS_DW-1:0] regs_irq_sum_w;
+  wire [           REGS_DW-1:0] regs_status2_w;
+  wire [           REGS_DW-1:0] regs_irq_en2_w;
+  wire [           REGS_DW-1:0] regs_irq_en_new;
+  // verilator lint_off UNUSEDSIGNAL
+  // reserved bits of a merged word are not stored
+  wire [           REGS_DW-1:0] regs_gctrl_new;
+  wire [           REGS_DW-1:0] regs_fifo_ctrl_new;
+  wire [           REGS_DW-1:0] regs_irq_en2_new;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // A transfer is a setup cycle followed by one access cycle (PREADY is always 1).
+  assign regs_setup = PSEL && !PENABLE;
+  assign regs_access = PSEL && PENABLE;
+  assign regs_wmask = {{8{PSTRB[3]}}, {8{PSTRB[2]}}, {8{PSTRB[1]}}, {8{PSTRB[0]}}};
+
+  assign regs_aligned = (PADDR[1:0] == 2'b00);
+  assign regs_hit_id = (PADDR == SDF_A_ID);
+  assign regs_hit_gctrl = (PADDR == SDF_A_GCTRL);
+  assign regs_hit_sync_cmd = (PADDR == SDF_A_SYNC_CMD);
+  assign regs_hit_fifo_ctrl = (PADDR == SDF_A_FIFO_CTRL);
+  assign regs_hit_fifo_stat = (PADDR == SDF_A_FIFO_STAT);
+  assign regs_hit_irq_sum = (PADDR == SDF_A_IRQ_SUM);
+  assign regs_hit_status = (PADDR == SDF_A_STATUS);
+  assign regs_hit_status2 = (PADDR == SDF_A_STATUS2);
+  assign regs_hit_irq_en = (PADDR == SDF_A_IRQ_EN);
+  assign regs_hit_irq_en2 = (PADDR == SDF_A_IRQ_EN2);
+  assign regs_hit_live = (PADDR == SDF_A_LIVE);
+  assign regs_hit_ch = (PADDR >= SDF_A_CH_BASE) && (PADDR < SDF_A_CH_END);
+  assign regs_mapped = regs_hit_id || regs_hit_gctrl || regs_hit_sync_cmd || regs_hit_fifo_ctrl
+      || regs_hit_fifo_stat || regs_hit_irq_sum || regs_hit_status || regs_hit_status2
+      || regs_hit_irq_en || regs_hit_irq_en2 || regs_hit_live || regs_hit_ch;
+
+  // Every aligned offset of a channel block is a register. The blocks start at a multiple of
+  // their total size, so the channel index and offset are address bits.
+  assign regs_ch_idx = PADDR[SDF_A_CH_OFS_W+:REGS_CW];
+  assign regs_ch_off = PADDR[SDF_A_CH_OFS_W-1:0];
+  assign regs_ch_settings = (regs_ch_off == SDF_O_CLK) || (regs_ch_off == SDF_O_DF)
+      || (regs_ch_off == SDF_O_DF_OFS) || (regs_ch_off == SDF_O_CMP)
+      || (regs_ch_off == SDF_O_CMP_THR) || (regs_ch_off == SDF_O_SUP);
+  assign regs_ch_read_only = (regs_ch_off == SDF_O_DATA);
+
+  // Range checks look at the fields as they would be after the write (unstrobed lanes kept).
+  assign regs_new_df_ord = (regs_df_ord[regs_ch_idx*REGS_DORD_W+:REGS_DORD_W]
+      & ~regs_wmask[SDF_F_DF_ORD_LSB+:REGS_DORD_W])
+      | (PWDATA[SDF_F_DF_ORD_LSB+:REGS_DORD_W] & regs_wmask[SDF_F_DF_ORD_LSB+:REGS_DORD_W]);
+  assign regs_new_df_ratio = (regs_df_ratio_m1[regs_ch_idx*REGS_DRAT_W+:REGS_DRAT_W]
+      & ~regs_wmask[SDF_F_DF_RATIO_LSB+:REGS_DRAT_W])
+      | (PWDATA[SDF_F_DF_RATIO_LSB+:REGS_DRAT_W] & regs_wmask[SDF_F_DF_RATIO_LSB+:REGS_DRAT_W]);
+  assign regs_new_cmp_ord = (regs_cmp_ord[regs_ch_idx*REGS_CORD_W+:REGS_CORD_W]
+      & ~regs_wmask[SDF_F_CMP_ORD_LSB+:REGS_CORD_W])
+      | (PWDATA[SDF_F_CMP_ORD_LSB+:REGS_CORD_W] & regs_wmask[SDF_F_CMP_ORD_LSB+:REGS_CORD_W]);
+
+  assign regs_err_unmapped = !regs_aligned || !regs_mapped;
+  assign regs_err_read_only = PWRITE && (regs_hit_id || regs_hit_fifo_stat || regs_hit_irq_sum
+      || regs_hit_live || (regs_hit_ch && regs_ch_read_only));
+  assign regs_err_locked = PWRITE && regs_hit_ch && regs_ch_settings && regs_ch_en[regs_ch_idx];
+  assign regs_err_range = PWRITE && regs_hit_ch && (((regs_ch_off == SDF_O_DF)
+      && ((regs_new_df_ord < REGS_DF_ORD_MIN) || (regs_new_df_ord > REGS_DF_ORD_MAX)
+      || (regs_new_df_ratio < REGS_DF_RATIO_M1_MIN))) || ((regs_ch_off == SDF_O_CMP)
+      && (regs_new_cmp_ord == {REGS_CORD_W{1'b0}})));
+  assign regs_err = regs_err_unmapped || regs_err_read_only || regs_err_locked || regs_err_range;
+
+  // A write acts at the edge that ends its access phase, and only without an error.
+  assign regs_wr = regs_access && PWRITE && !regs_err;
+
+  genvar ch;
+  generate
+    for (ch = 0; ch < SDF_NCH; ch = ch + 1) begin : g_wr
+      assign regs_wr_ch[ch] = regs_wr && regs_hit_ch && (regs_ch_idx == ch);
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------- read words
+  assign regs_live = ({{REGS_DW - SDF_NCH{1'b0}}, cmp_hi_q} << SDF_F_ST_CMP_HI_LSB)
+      | ({{REGS_DW - SDF_NCH{1'b0}}, cmp_lo_q} << SDF_F_ST_CMP_LO_LSB)
+      | ({{REGS_DW - SDF_NCH{1'b0}}, sup_loss_q} << SDF_F_ST_LOSS_LSB)
+      | ({{REGS_DW - SDF_NCH{1'b0}}, sup_stuck_q} << SDF_F_ST_STUCK_LSB);
+  assign regs_live_rise = regs_live & ~regs_live_prev_q;
+  assign regs_fifo_cond = regs_irq_en2_q[SDF_F_IE2_FIFO]
+      && (regs_fifo_thr_q != {REGS_THR_LVL_W{1'b0}}) && (fifo_level_q >= regs_fifo_thr_q);
+
+  generate
+    for (ch = 0; ch < SDF_NCH; ch = ch + 1) begin : g_sum
+      assign regs_ch_sum[ch] = (regs_status_q[SDF_F_ST_CMP_HI_LSB+ch]
+          && regs_irq_en_q[SDF_F_ST_CMP_HI_LSB+ch]) || (regs_status_q[SDF_F_ST_CMP_LO_LSB+ch]
+          && regs_irq_en_q[SDF_F_ST_CMP_LO_LSB+ch]) || (regs_status_q[SDF_F_ST_LOSS_LSB+ch]
+          && regs_irq_en_q[SDF_F_ST_LOSS_LSB+ch]) || (regs_status_q[SDF_F_ST_STUCK_LSB+ch]
+          && regs_irq_en_q[SDF_F_ST_STUCK_LSB+ch]) || (regs_status2_q[SDF_F_ST2_OVF_LSB+ch]
+          && regs_irq_en2_q[SDF_F_ST2_OVF_LSB+ch]);
+    end
+  endgenerate
+
+  assign regs_gctrl_w = ({{REGS_DW - 1{1'b0}}, regs_mclk_en} << SDF_F_MCLK_EN)
+      | ({{REGS_DW - SDF_MCLK_DIV_W{1'b0}}, regs_mclk_div} << SDF_F_MCLK_DIV_LSB);
+  assign regs_fifo_ctrl_w = {{REGS_DW - REGS_THR_LVL_W{1'b0}}, regs_fifo_thr_q}
+      << SDF_F_FIFO_THR_LSB;
+  assign regs_fifo_stat_w = {{REGS_DW - SDF_FIFO_LVL_W{1'b0}}, fifo_level_q}
+      << SDF_F_FIFO_LEVEL_LSB;
+  assign regs_irq_sum_w = ({{REGS_DW - 1{1'b0}}, regs_fifo_cond} << SDF_F_SUM_FIFO)
+      | {{REGS_DW - SDF_NCH{1'b0}}, regs_ch_sum};
+  assign regs_status2_w = {{REGS_DW - SDF_NCH{1'b0}}, regs_status2_q} << SDF_F_ST2_OVF_LSB;
+  assign regs_irq_en2_w = {{REGS_DW - SDF_NCH - 1{1'b0}}, regs_irq_en2_q};
+
+  // SYNC_CMD reads 0.
+  assign regs_rd_global = (regs_hit_id ? SDF_ID_VALUE : REGS_ZERO)
+      | (regs_hit_gctrl ? regs_gctrl_w : REGS_ZERO)
+      | (regs_hit_fifo_ctrl ? regs_fifo_ctrl_w : REGS_ZERO)
+      | (regs_hit_fifo_stat ? regs_fifo_stat_w : REGS_ZERO)
+      | (regs_hit_irq_sum ? regs_irq_sum_w : REGS_ZERO)
+      | (regs_hit_status ? regs_status_q : REGS_ZERO)
+      | (regs_hit_status2 ? regs_status2_w : REGS_ZERO)
+      | (regs_hit_irq_en ? regs_irq_en_q : REGS_ZERO)
+      | (regs_hit_irq_en2 ? regs_irq_en2_w : REGS_ZERO)
+      | (regs_hit_live ? regs_live : REGS_ZERO);
+
+  // Write data: strobed lanes from PWDATA, the others kept; W1C clears the strobed ones.
+  assign regs_gctrl_new = (regs_gctrl_w & ~regs_wmask) | (PWDATA & regs_wmask);
+  assign regs_fifo_ctrl_new = (regs_fifo_ctrl_w & ~regs_wmask) | (PWDATA & regs_wmask);
+  assign regs_irq_en_new = (regs_irq_en_q & ~regs_wmask) | (PWDATA & regs_wmask);
+  assign regs_irq_en2_new = (regs_irq_en2_w & ~regs_wmask) | (PWDATA & regs_wmask);
+  assign regs_w1c = PWDATA & regs_wmask;
+
+  generate
+    for (ch = 0; ch < SDF_NCH; ch = ch + 1) begin : g_word
+      wire [REGS_DW-1:0] regs_ctrl_w;
+      wire [REGS_DW-1:0] regs_clk_w;
+      wire [REGS_DW-1:0] regs_df_w;
+      wire [REGS_DW-1:0] regs_cmp_w;
+      wire [REGS_DW-1:0] regs_thr_w;
+      wire [REGS_DW-1:0] regs_sup_w;
+      wire [REGS_DW-1:0] regs_data_w;
+      assign regs_ctrl_w = ({{REGS_DW - 1{1'b0}}, regs_ch_en[ch]} << SDF_F_EN)
+          | ({{REGS_DW - 1{1'b0}}, regs_df_en_q[ch]} << SDF_F_DF_EN)
+          | ({{REGS_DW - 1{1'b0}}, regs_cmp_en_q[ch]} << SDF_F_CMP_EN)
+          | ({{REGS_DW - 1{1'b0}}, regs_sync_en[ch]} << SDF_F_SYNC_EN);
+      assign regs_clk_w = ({{REGS_DW - 1{1'b0}}, regs_mode[ch]} << SDF_F_MODE)
+          | ({{REGS_DW - 1{1'b0}}, regs_ckpol[ch]} << SDF_F_CKPOL)
+          | ({{REGS_DW - SDF_SDLY_W{1'b0}}, regs_sdly[ch*SDF_SDLY_W+:SDF_SDLY_W]}
+             << SDF_F_SDLY_LSB);
+      assign regs_df_w = ({{REGS_DW - REGS_DORD_W{1'b0}}, regs_df_ord[ch*REGS_DORD_W+:REGS_DORD_W]}
+          << SDF_F_DF_ORD_LSB) | ({{REGS_DW - REGS_DRAT_W{1'b0}},
+          regs_df_ratio_m1[ch*REGS_DRAT_W+:REGS_DRAT_W]} << SDF_F_DF_RATIO_LSB)
+          | ({{REGS_DW - SDF_DF_SHIFT_W{1'b0}}, regs_df_shift[ch*SDF_DF_SHIFT_W+:SDF_DF_SHIFT_W]}
+             << SDF_F_DF_SHIFT_LSB);
+      assign regs_cmp_w = ({{REGS_DW - REGS_CORD_W{1'b0}},
+          regs_cmp_ord[ch*REGS_CORD_W+:REGS_CORD_W]} << SDF_F_CMP_ORD_LSB)
+          | ({{REGS_DW - REGS_CRAT_W{1'b0}}, regs_cmp_ratio_m1[ch*REGS_CRAT_W+:REGS_CRAT_W]}
+             << SDF_F_CMP_RATIO_LSB)
+          | ({{REGS_DW - SDF_HYST_W{1'b0}}, regs_cmp_hyst[ch*SDF_HYST_W+:SDF_HYST_W]}
+             << SDF_F_HYST_LSB);
+      assign regs_thr_w = ({{REGS_DW - SDF_THR_W{1'b0}}, regs_thr_lo[ch*SDF_THR_W+:SDF_THR_W]}
+          << SDF_F_THR_LO_LSB)
+          | ({{REGS_DW - SDF_THR_W{1'b0}}, regs_thr_hi[ch*SDF_THR_W+:SDF_THR_W]}
+             << SDF_F_THR_HI_LSB);
+      assign regs_sup_w = ({{REGS_DW - SDF_TIMEOUT_W{1'b0}},
+          regs_timeout[ch*SDF_TIMEOUT_W+:SDF_TIMEOUT_W]} << SDF_F_TIMEOUT_LSB)
+          | ({{REGS_DW - SDF_STUCK_W{1'b0}}, regs_stuck_n[ch*SDF_STUCK_W+:SDF_STUCK_W]}
+             << SDF_F_STUCK_N_LSB);
+      assign regs_data_w = ({{REGS_DW - SDF_DATA_W{1'b0}}, regs_data_q[ch*SDF_DATA_W+:SDF_DATA_W]}
+          << SDF_F_DATA_LSB) | ({{REGS_DW - 1{1'b0}}, regs_data_sat_q[ch]} << SDF_F_DATA_SAT);
+
+
+      assign regs_ch_rd_word[ch*REGS_DW+:REGS_DW] =
+          ((regs_ch_off == SDF_O_CTRL) ? regs_ctrl_w : REGS_ZERO)
+          | ((regs_ch_off == SDF_O_CLK) ? regs_clk_w : REGS_ZERO)
+          | ((regs_ch_off == SDF_O_DF) ? regs_df_w : REGS_ZERO)
+          | ((regs_ch_off == SDF_O_DF_OFS) ? regs_df_ofs[ch*SDF_DF_OFS_W+:SDF_DF_OFS_W] : REGS_ZERO)
+          | ((regs_ch_off == SDF_O_CMP) ? regs_cmp_w : REGS_ZERO)
+          | ((regs_ch_off == SDF_O_CMP_THR) ? regs_thr_w : REGS_ZERO)
+          | ((regs_ch_off == SDF_O_SUP) ? regs_sup_w : REGS_ZERO)
+          | ((regs_ch_off == SDF_O_DATA) ? regs_data_w : REGS_ZERO);
+
+      // Write data: strobed lanes from PWDATA, the others kept.
+      // verilator lint_off UNUSEDSIGNAL
+      // reserved bits of a merged word are not stored
+      wire [REGS_DW-1:0] regs_ctrl_new;
+      wire [REGS_DW-1:0] regs_clk_new;
+      wire [REGS_DW-1:0] regs_df_new;
+      wire [REGS_DW-1:0] regs_cmp_new;
+      wire [REGS_DW-1:0] regs_sup_new;
+      // verilator lint_on UNUSEDSIGNAL
+      wire [REGS_DW-1:0] regs_ofs_new;
+      wire [REGS_DW-1:0] regs_thr_new;
+      assign regs_ctrl_new = (regs_ctrl_w & ~regs_wmask) | (PWDATA & regs_wmask);
+      assign regs_clk_new = (regs_clk_w & ~regs_wmask) | (PWDATA & regs_wmask);
+      assign regs_df_new = (regs_df_w & ~regs_wmask) | (PWDATA & regs_wmask);
+      assign regs_ofs_new = (regs_df_ofs[ch*SDF_DF_OFS_W+:SDF_DF_OFS_W] & ~regs_wmask)
+          | (PWDATA & regs_wmask);
+      assign regs_cmp_new = (regs_cmp_w & ~regs_wmask) | (PWDATA & regs_wmask);
+      assign regs_thr_new = (regs_thr_w & ~regs_wmask) | (PWDATA & regs_wmask);
+      assign regs_sup_new = (regs_sup_w & ~regs_wmask) | (PWDATA & regs_wmask);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          regs_ch_en[ch] <= SDF_R_CTRL[SDF_F_EN];
+          regs_df_en_q[ch] <= SDF_R_CTRL[SDF_F_DF_EN];
+          regs_cmp_en_q[ch] <= SDF_R_CTRL[SDF_F_CMP_EN];
+          regs_sync_en[ch] <= SDF_R_CTRL[SDF_F_SYNC_EN];
+          regs_df_run[ch] <= SDF_R_CTRL[SDF_F_EN] && SDF_R_CTRL[SDF_F_DF_EN];
+          regs_cmp_run[ch] <= SDF_R_CTRL[SDF_F_EN] && SDF_R_CTRL[SDF_F_CMP_EN];
+        end else if (regs_wr_ch[ch] && (regs_ch_off == SDF_O_CTRL)) begin
+          regs_ch_en[ch] <= regs_ctrl_new[SDF_F_EN];
+          regs_df_en_q[ch] <= regs_ctrl_new[SDF_F_DF_EN];
+          regs_cmp_en_q[ch] <= regs_ctrl_new[SDF_F_CMP_EN];
+          regs_sync_en[ch] <= regs_ctrl_new[SDF_F_SYNC_EN];
+          regs_df_run[ch] <= regs_ctrl_new[SDF_F_EN] && regs_ctrl_new[SDF_F_DF_EN];
+          regs_cmp_run[ch] <= regs_ctrl_new[SDF_F_EN] && regs_ctrl_new[SDF_F_CMP_EN];
+        end
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          regs_mode[ch] <= SDF_R_CLK[SDF_F_MODE];
+          regs_ckpol[ch] <= SDF_R_CLK[SDF_F_CKPOL];
+          regs_sdly[ch*SDF_SDLY_W+:SDF_SDLY_W] <= SDF_R_CLK[SDF_F_SDLY_LSB+:SDF_SDLY_W];
+        end else if (regs_wr_ch[ch] && (regs_ch_off == SDF_O_CLK)) begin
+          regs_mode[ch] <= regs_clk_new[SDF_F_MODE];
+          regs_ckpol[ch] <= regs_clk_new[SDF_F_CKPOL];
+          regs_sdly[ch*SDF_SDLY_W+:SDF_SDLY_W] <= regs_clk_new[SDF_F_SDLY_LSB+:SDF_SDLY_W];
+        end
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          regs_df_ord[ch*REGS_DORD_W+:REGS_DORD_W] <= SDF_R_DF[SDF_F_DF_ORD_LSB+:REGS_DORD_W];
+          regs_df_ratio_m1[ch*REGS_DRAT_W+:REGS_DRAT_W] <=
+              SDF_R_DF[SDF_F_DF_RATIO_LSB+:REGS_DRAT_W];
+          regs_df_shift[ch*SDF_DF_SHIFT_W+:SDF_DF_SHIFT_W] <=
+              SDF_R_DF[SDF_F_DF_SHIFT_LSB+:SDF_DF_SHIFT_W];
+        end else if (regs_wr_ch[ch] && (regs_ch_off == SDF_O_DF)) begin
+          regs_df_ord[ch*REGS_DORD_W+:REGS_DORD_W] <= regs_df_new[SDF_F_DF_ORD_LSB+:REGS_DORD_W];
+          regs_df_ratio_m1[ch*REGS_DRAT_W+:REGS_DRAT_W] <=
+              regs_df_new[SDF_F_DF_RATIO_LSB+:REGS_DRAT_W];
+          regs_df_shift[ch*SDF_DF_SHIFT_W+:SDF_DF_SHIFT_W] <=
+              regs_df_new[SDF_F_DF_SHIFT_LSB+:SDF_DF_SHIFT_W];
+        end
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          regs_df_ofs[ch*SDF_DF_OFS_W+:SDF_DF_OFS_W] <= SDF_R_DF_OFS;
+        end else if (regs_wr_ch[ch] && (regs_ch_off == SDF_O_DF_OFS)) begin
+          regs_df_ofs[ch*SDF_DF_OFS_W+:SDF_DF_OFS_W] <= regs_ofs_new;
+        end
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          regs_cmp_ord[ch*REGS_CORD_W+:REGS_CORD_W] <= SDF_R_CMP[SDF_F_CMP_ORD_LSB+:REGS_CORD_W];
+          regs_cmp_ratio_m1[ch*REGS_CRAT_W+:REGS_CRAT_W] <=
+              SDF_R_CMP[SDF_F_CMP_RATIO_LSB+:REGS_CRAT_W];
+          regs_cmp_hyst[ch*SDF_HYST_W+:SDF_HYST_W] <= SDF_R_CMP[SDF_F_HYST_LSB+:SDF_HYST_W];
+        end else if (regs_wr_ch[ch] && (regs_ch_off == SDF_O_CMP)) begin
+          regs_cmp_ord[ch*REGS_CORD_W+:REGS_CORD_W] <= regs_cmp_new[SDF_F_CMP_ORD_LSB+:REGS_CORD_W];
+          regs_cmp_ratio_m1[ch*REGS_CRAT_W+:REGS_CRAT_W] <=
+              regs_cmp_new[SDF_F_CMP_RATIO_LSB+:REGS_CRAT_W];
+          regs_cmp_hyst[ch*SDF_HYST_W+:SDF_HYST_W] <= regs_cmp_new[SDF_F_HYST_LSB+:SDF_HYST_W];
+        end
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          regs_thr_lo[ch*SDF_THR_W+:SDF_THR_W] <= SDF_R_CMP_THR[SDF_F_THR_LO_LSB+:SDF_THR_W];
+          regs_thr_hi[ch*SDF_THR_W+:SDF_THR_W] <= SDF_R_CMP_THR[SDF_F_THR_HI_LSB+:SDF_THR_W];
+        end else if (regs_wr_ch[ch] && (regs_ch_off == SDF_O_CMP_THR)) begin
+          regs_thr_lo[ch*SDF_THR_W+:SDF_THR_W] <= regs_thr_new[SDF_F_THR_LO_LSB+:SDF_THR_W];
+          regs_thr_hi[ch*SDF_THR_W+:SDF_THR_W] <= regs_thr_new[SDF_F_THR_HI_LSB+:SDF_THR_W];
+        end
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          regs_timeout[ch*SDF_TIMEOUT_W+:SDF_TIMEOUT_W] <=
+              SDF_R_SUP[SDF_F_TIMEOUT_LSB+:SDF_TIMEOUT_W];
+          regs_stuck_n[ch*SDF_STUCK_W+:SDF_STUCK_W] <= SDF_R_SUP[SDF_F_STUCK_N_LSB+:SDF_STUCK_W];
+        end else if (regs_wr_ch[ch] && (regs_ch_off == SDF_O_SUP)) begin
+          regs_timeout[ch*SDF_TIMEOUT_W+:SDF_TIMEOUT_W] <=
+              regs_sup_new[SDF_F_TIMEOUT_LSB+:SDF_TIMEOUT_W];
+          regs_stuck_n[ch*SDF_STUCK_W+:SDF_STUCK_W] <= regs_sup_new[SDF_F_STUCK_N_LSB+:SDF_STUCK_W];
+        end
+      end
+
+      // DATA follows every emitted sample, whether the FIFO keeps it or not.
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          regs_data_q[ch*SDF_DATA_W+:SDF_DATA_W] <= {SDF_DATA_W{1'b0}};
+          regs_data_sat_q[ch] <= 1'b0;
+        end else if (comb_valid_q && (comb_chan_q == ch)) begin
+          regs_data_q[ch*SDF_DATA_W+:SDF_DATA_W] <= comb_data_q;
+          regs_data_sat_q[ch] <= comb_sat_q;
+        end
+      end
+    end
+  endgenerate
+
+  assign regs_rd_word = regs_hit_ch ? regs_ch_rd_word[regs_ch_idx*REGS_DW+:REGS_DW]
+      : regs_rd_global;
+
+  // ---------------------------------------------------------------- APB response
+  // PRDATA and PSLVERR are loaded at the end of the setup phase and cleared at the end of the
+  // access phase; writes and errors return zero data.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_prdata_q  <= REGS_ZERO;
+      regs_pslverr_q <= 1'b0;
+    end else begin
+      regs_prdata_q  <= (regs_setup && !PWRITE && !regs_err) ? regs_rd_word : REGS_ZERO;
+      regs_pslverr_q <= regs_setup && regs_err;
+    end
+  end
+
+  assign PRDATA  = regs_prdata_q;
+  assign PSLVERR = regs_pslverr_q;
+  assign PREADY  = 1'b1;
+
+  // ---------------------------------------------------------------- global registers
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_mclk_en     <= SDF_R_GCTRL[SDF_F_MCLK_EN];
+      regs_mclk_div    <= SDF_R_GCTRL[SDF_F_MCLK_DIV_LSB+:SDF_MCLK_DIV_W];
+      regs_fifo_thr_q  <= {REGS_THR_LVL_W{1'b0}};
+      regs_irq_en_q    <= REGS_ZERO;
+      regs_irq_en2_q   <= {SDF_NCH + 1{1'b0}};
+      regs_status_q    <= REGS_ZERO;
+      regs_status2_q   <= {SDF_NCH{1'b0}};
+      regs_live_prev_q <= REGS_ZERO;
+      regs_pin_prev_q  <= 1'b0;
+      regs_sync_pulse  <= 1'b0;
+      regs_irq_q       <= 1'b0;
+    end else begin
+      if (regs_wr && regs_hit_gctrl) begin
+        regs_mclk_en  <= regs_gctrl_new[SDF_F_MCLK_EN];
+        regs_mclk_div <= regs_gctrl_new[SDF_F_MCLK_DIV_LSB+:SDF_MCLK_DIV_W];
+      end
+      if (regs_wr && regs_hit_fifo_ctrl) begin
+        regs_fifo_thr_q <= regs_fifo_ctrl_new[SDF_F_FIFO_THR_LSB+:REGS_THR_LVL_W];
+      end
+      if (regs_wr && regs_hit_irq_en) begin
+        regs_irq_en_q <= regs_irq_en_new;
+      end
+      if (regs_wr && regs_hit_irq_en2) begin
+        regs_irq_en2_q <= regs_irq_en2_new[SDF_NCH:0];
+      end
+      // A status bit that sets in the edge of its clearing write stays set.
+      regs_status_q <= (regs_status_q & ~((regs_wr && regs_hit_status) ? regs_w1c : REGS_ZERO))
+          | regs_live_rise;
+      regs_status2_q <= (regs_status2_q & ~((regs_wr && regs_hit_status2)
+          ? regs_w1c[SDF_F_ST2_OVF_LSB+:SDF_NCH] : {SDF_NCH{1'b0}})) | fifo_drop_q;
+      regs_live_prev_q <= regs_live;
+      regs_pin_prev_q <= sync_pin_q;
+      regs_sync_pulse <= (sync_pin_q && !regs_pin_prev_q)
+          || (regs_wr && regs_hit_sync_cmd && regs_w1c[SDF_F_SW_SYNC]);
+      regs_irq_q <= (|(regs_status_q & regs_irq_en_q))
+          || (|(regs_status2_q & regs_irq_en2_q[SDF_F_ST2_OVF_LSB+:SDF_NCH])) || regs_fifo_cond;
+    end
+  end
+
+endmodule
