@@ -38,10 +38,12 @@ setup:
 # ------------------------------------------------------------------ lint
 # Waivers, each with its reason:
 #  Verilator UNUSEDPARAM and slang unused-parameter: every module includes the shared
-#  usp_defs.vh, so most of its localparams are unused in any one module by design.
+#  usp_defs.vh (sdf_defs.vh in rtl/sdf/), so most of its localparams are unused in any one
+#  module by design.
 VL_LINT_WAIVERS    := -Wno-UNUSEDPARAM
 SLANG_LINT_WAIVERS := -Wno-unused-parameter
-FMT_FILES := $(RTL_SRC) $(wildcard rtl/include/*.vh rtl/include/*/*.vh) $(TB_SRC)
+SDF_SRC   := $(wildcard rtl/sdf/*.v rtl/sdf/include/*.vh)
+FMT_FILES := $(RTL_SRC) $(wildcard rtl/include/*.vh rtl/include/*/*.vh) $(TB_SRC) $(SDF_SRC)
 lint:
 	@for m in $(MASKS); do \
 	  echo "== verilator --lint-only -Wall ($$m)"; \
@@ -49,6 +51,10 @@ lint:
 	  echo "== slang ($$m)"; \
 	  $(SLANG) -q -f rtl/usp_$$m.f --top usp_top -Wextra $(SLANG_LINT_WAIVERS) --error-limit=0 || exit 1; \
 	done
+	@echo "== verilator --lint-only -Wall (sdf)"
+	@$(VERILATOR) --lint-only -Wall $(VL_LINT_WAIVERS) -f rtl/sdf/sdf.f --top-module sdf_top
+	@echo "== slang (sdf)"
+	@$(SLANG) -q -f rtl/sdf/sdf.f --top sdf_top -Wextra $(SLANG_LINT_WAIVERS) --error-limit=0
 	@echo "== verible-verilog-format --verify"
 	@bad=0; for f in $(FMT_FILES); do \
 	  $(VERIBLE_FMT) --verify $$f > /dev/null 2>&1 || { echo "needs formatting: $$f"; bad=1; }; \
@@ -114,6 +120,8 @@ elab:
 	  echo "== yosys elaboration checks ($$m)"; \
 	  MASK=$$m PDK_ROOT=$(PDK_ROOT) $(YOSYS) -q -l $(BUILD)/elab/$$m.log -c flow/elab.tcl || exit 1; \
 	done
+	@echo "== yosys elaboration checks (sdf)"
+	@$(YOSYS) -q -l $(BUILD)/elab/sdf.log -c flow/sdf_elab.tcl
 	@$(PYTHON) flow/report_cells.py $(BUILD)/elab
 	@echo "elab: PASS"
 

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
-"""Cell-count report of the trimmed and all-ones builds from the Yosys stat files of make elab.
-Prints the flattened total and the two crossbars per build; a missing section is an error."""
+"""Cell-count report of the trimmed and all-ones builds and of the sigma-delta front end from the
+Yosys stat files of make elab. Prints the flattened totals and the two crossbars per build; a
+missing section is an error."""
 import re
 import sys
 
@@ -21,6 +22,7 @@ def main(build):
         xrd = cells(f"{build}/{mask}.usp_xbar_rd.cells.txt")
         xwr = cells(f"{build}/{mask}.usp_xbar_wr.cells.txt")
         print(f"{mask:8} {top:15d} {xrd:12d} {xwr:12d}")
+    print(f"{'sdf':8} {cells(f'{build}/sdf.cells.txt'):15d}   (sdf_top, flat)")
 
 if __name__ == "__main__":
     main(sys.argv[1] if len(sys.argv) > 1 else "build/elab")
