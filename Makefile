@@ -134,3 +134,32 @@ pnr:
 	@mkdir -p $(BUILD)/pnr
 	$(MAKE) -C $(BUILD)/pnr -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/flow/config.mk \
 	    REPO_ROOT=$(CURDIR) NUM_CORES=$(JOBS) WORK_HOME=$(CURDIR)/$(BUILD)/pnr
+
+# ------------------------------------------------------------------ sdf synthesis and timing
+# sdf-synth: the stock flow's synthesis of sdf_top (two cores) and its cell count;
+# sdf-sta: OpenSTA on that netlist at the slow corner, data pins only (before placement).
+.PHONY: sdf-synth sdf-sta
+STA          ?= sta
+SDF_SYNTH    := $(BUILD)/sdf_synth
+SDF_PLATFORM := ihp-sg13g2
+SDF_NETLIST  := $(SDF_SYNTH)/results/$(SDF_PLATFORM)/sdf_top/base/1_2_yosys.v
+SDF_STAT     := $(SDF_SYNTH)/reports/$(SDF_PLATFORM)/sdf_top/base/synth_stat.txt
+sdf-synth:
+	@test -n "$(FLOW_HOME)" || { echo "sdf-synth: FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(SDF_SYNTH)
+	$(MAKE) -C $(SDF_SYNTH) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/flow/sdf/config.mk \
+	    REPO_ROOT=$(CURDIR) NUM_CORES=2 WORK_HOME=$(CURDIR)/$(SDF_SYNTH) synth
+	@cells=$$(awk '/^ +[0-9]+ +[^ ]+ +cells$$/ {print $$1}' $(SDF_STAT) | tail -1); \
+	  bufs=$$(awk '/^ +[0-9]+ +[^ ]+ +sg13g2_buf_/ {n += $$1} END {print n + 0}' $(SDF_STAT)); \
+	  flops=$$(awk '/^ +[0-9]+ +[^ ]+ +sg13g2_s?dfr/ {n += $$1} END {print n + 0}' $(SDF_STAT)); \
+	  area=$$(awk '/Chip area/ {print $$NF}' $(SDF_STAT) | tail -1); \
+	  test -n "$$cells" -a -n "$$area" || { echo "sdf-synth: no cell count in $(SDF_STAT)"; exit 1; }; \
+	  echo "sdf-synth: sdf_top $$cells cells ($$bufs buffers, $$flops flops), $$area um2"
+
+sdf-sta: sdf-synth
+	@NETLIST=$(SDF_NETLIST) LIBERTY=$(FLOW_HOME)/platforms/$(SDF_PLATFORM)/lib/sg13g2_stdcell_slow_1p08V_125C.lib \
+	    $(STA) -no_splash -exit flow/sdf/sta.tcl > $(SDF_SYNTH)/sta.log 2>&1 \
+	    || { tail -20 $(SDF_SYNTH)/sta.log; echo "sdf-sta: FAIL"; exit 1; }
+	@sed -n '/== worst setup path/,/== worst hold path/p' $(SDF_SYNTH)/sta.log | head -120
+	@grep -q "^sdf-sta: worst setup slack" $(SDF_SYNTH)/sta.log || { echo "sdf-sta: no slack line"; exit 1; }
+	@grep "^sdf-sta: worst setup slack" $(SDF_SYNTH)/sta.log

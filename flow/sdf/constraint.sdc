@@ -1,0 +1,14 @@
+# sdf_top timing: one 80 MHz clock. Inputs and outputs carry 30 % of the period as external
+# delay. sdf_mdat, sdf_mclk_in and sdf_sync_in are asynchronous and end at sdf_sync's first
+# flop; their delay only keeps that path short.
+current_design sdf_top
+set clk_period 12.5
+create_clock -name clk -period $clk_period [get_ports clk]
+set_clock_uncertainty 0.25 [get_clocks clk]
+set io_delay [expr {0.3 * $clk_period}]
+# rst_n is asynchronous and released through sdf_rst_sync: its path to the synchronizer is
+# not a functional timing path (the synchronizer exists for it).
+set_false_path -from [get_ports rst_n]
+set_input_delay  $io_delay -clock clk [all_inputs -no_clocks]
+set_output_delay $io_delay -clock clk [all_outputs]
+set_load 0.02 [all_outputs]
