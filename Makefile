@@ -144,6 +144,7 @@ SDF_SYNTH    := $(BUILD)/sdf_synth
 SDF_PLATFORM := ihp-sg13g2
 SDF_NETLIST  := $(SDF_SYNTH)/results/$(SDF_PLATFORM)/sdf_top/base/1_2_yosys.v
 SDF_STAT     := $(SDF_SYNTH)/reports/$(SDF_PLATFORM)/sdf_top/base/synth_stat.txt
+SDF_SLOW_LIB  = $(FLOW_HOME)/platforms/$(SDF_PLATFORM)/lib/sg13g2_stdcell_slow_1p08V_125C.lib
 sdf-synth:
 	@test -n "$(FLOW_HOME)" || { echo "sdf-synth: FLOW_HOME is not set"; exit 1; }
 	@mkdir -p $(SDF_SYNTH)
@@ -153,13 +154,15 @@ sdf-synth:
 	  bufs=$$(awk '/^ +[0-9]+ +[^ ]+ +sg13g2_buf_/ {n += $$1} END {print n + 0}' $(SDF_STAT)); \
 	  flops=$$(awk '/^ +[0-9]+ +[^ ]+ +sg13g2_s?dfr/ {n += $$1} END {print n + 0}' $(SDF_STAT)); \
 	  area=$$(awk '/Chip area/ {print $$NF}' $(SDF_STAT) | tail -1); \
-	  test -n "$$cells" -a -n "$$area" || { echo "sdf-synth: no cell count in $(SDF_STAT)"; exit 1; }; \
+	  test -n "$$cells" -a -n "$$area" \
+	    || { echo "sdf-synth: no cell count in $(SDF_STAT)"; exit 1; }; \
 	  echo "sdf-synth: sdf_top $$cells cells ($$bufs buffers, $$flops flops), $$area um2"
 
 sdf-sta: sdf-synth
-	@NETLIST=$(SDF_NETLIST) LIBERTY=$(FLOW_HOME)/platforms/$(SDF_PLATFORM)/lib/sg13g2_stdcell_slow_1p08V_125C.lib \
+	@NETLIST=$(SDF_NETLIST) LIBERTY=$(SDF_SLOW_LIB) \
 	    $(STA) -no_splash -exit flow/sdf/sta.tcl > $(SDF_SYNTH)/sta.log 2>&1 \
 	    || { tail -20 $(SDF_SYNTH)/sta.log; echo "sdf-sta: FAIL"; exit 1; }
 	@sed -n '/== worst setup path/,/== worst hold path/p' $(SDF_SYNTH)/sta.log | head -120
-	@grep -q "^sdf-sta: worst setup slack" $(SDF_SYNTH)/sta.log || { echo "sdf-sta: no slack line"; exit 1; }
+	@grep -q "^sdf-sta: worst setup slack" $(SDF_SYNTH)/sta.log \
+	    || { echo "sdf-sta: no slack line"; exit 1; }
 	@grep "^sdf-sta: worst setup slack" $(SDF_SYNTH)/sta.log
