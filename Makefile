@@ -18,7 +18,7 @@ VL_TB_FLAGS  := --binary --timing --assert -j $(JOBS) --x-assign unique --x-init
                 -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM
 VL_RUN_FLAGS := +verilator+rand+reset+2
 
-UNIT_TESTS   := rst_sync mem rf xbar mac alu alu_mut seq banks axi_rd axi_rd_mut axi_wr validate \
+UNIT_TESTS   := rst_sync mem rf rot xbar mac alu alu_mut seq banks axi_rd axi_rd_mut axi_wr validate \
                 loader loader_abort ctrl
 UNIT_SEEDS   := 1 2
 TOP_TESTS    := $(shell cat tb/top/tests.txt 2>/dev/null | sed -e 's/\#.*//' | awk 'NF{print $$1}')
