@@ -1,7 +1,8 @@
 // Unit test of usp_ctrl (spec sections 3, 6.11, 8 and 9) in a scripted environment: models of
-// the loader, the read master (fetch done and error flops at programmed cycles), the write
-// master (bank busy) and the sequencer (END in D at T+2+n_exec), against a cycle model of the
-// frame timeline: tick accept and drop, bank roles, read budget, results, states and status.
+// the loader, the read master (fetch done and error flops at programmed cycles, stray-beat
+// pulses), the write master (bank busy) and the sequencer (END in D at T+2+n_exec), against a
+// cycle model of the frame timeline: tick accept and drop, bank roles, read budget, results,
+// states and status, the sticky read fault included.
 module tb_ctrl;
   `include "usp_defs.vh"
 
@@ -28,6 +29,7 @@ module tb_ctrl;
   logic status_overrun;
   logic status_sat;
   logic status_wr_err;
+  logic status_rd_fault;
   logic ctrl_load_start;
   logic ctrl_load_abort;
   logic [31:0] ctrl_prog_base;
@@ -43,6 +45,7 @@ module tb_ctrl;
   logic axrd_fetch_done;
   logic axrd_fetch_err;
   logic axrd_idle;
+  logic axrd_stray;
   logic ctrl_drain_start;
   logic ctrl_drain_bank;
   logic [31:0] ctrl_drain_addr;
@@ -77,6 +80,7 @@ module tb_ctrl;
   int drain_cycles;  // drain start to bank free
   int drain_resp_cycles;  // bank free to axwr_idle
   int sat_pct;  // chance of a saturation pulse per RUN cycle
+  int stray_pct;  // chance of a stray-beat pulse per cycle, in thousandths
   bit m_cfg_bad;  // the sampled pins break a rule of section 8
 
   // ------------------------------------------------------------ environment state
@@ -105,6 +109,7 @@ module tb_ctrl;
   longint m_overrun_at;  // cycle from which the sticky flag must be visible, or -1
   longint m_sat_at;
   longint m_wr_err_at;
+  longint m_rd_fault_at;
   longint m_T;  // accepted tick of the frame in RUN, or -1
   int m_L;
   int m_frame;  // number of the next accepted frame
@@ -134,6 +139,8 @@ module tb_ctrl;
   int results;
   int dropped_ticks;
   int wr_err_events;
+  int stray_events;
+  int stray_in_state[8];
 
   usp_ctrl u_dut (
       .clk             (clk),
@@ -156,6 +163,7 @@ module tb_ctrl;
       .status_overrun  (status_overrun),
       .status_sat      (status_sat),
       .status_wr_err   (status_wr_err),
+      .status_rd_fault (status_rd_fault),
       .ctrl_load_start (ctrl_load_start),
       .ctrl_load_abort (ctrl_load_abort),
       .ctrl_prog_base  (ctrl_prog_base),
@@ -171,6 +179,7 @@ module tb_ctrl;
       .axrd_fetch_done (axrd_fetch_done),
       .axrd_fetch_err  (axrd_fetch_err),
       .axrd_idle       (axrd_idle),
+      .axrd_stray      (axrd_stray),
       .ctrl_drain_start(ctrl_drain_start),
       .ctrl_drain_bank (ctrl_drain_bank),
       .ctrl_drain_addr (ctrl_drain_addr),
@@ -251,6 +260,7 @@ module tb_ctrl;
     m_overrun_at     = -1;
     m_sat_at         = -1;
     m_wr_err_at      = -1;
+    m_rd_fault_at    = -1;
     m_T              = -1;
     m_L              = 0;
     m_frame          = 0;
@@ -372,7 +382,8 @@ module tb_ctrl;
       check_sticky("status_overrun", status_overrun, m_overrun_at, c);
       check_sticky("status_sat", status_sat, m_sat_at, c);
       check_sticky("status_wr_err", status_wr_err, m_wr_err_at, c);
-      check_count += 4;
+      check_sticky("status_rd_fault", status_rd_fault, m_rd_fault_at, c);
+      check_count += 5;
 
       // ---- loader handshake
       if (ctrl_load_start) begin
@@ -556,6 +567,12 @@ module tb_ctrl;
         m_wr_err_at = c + 1;
         wr_err_events++;
       end
+      // A stray R beat: sticky read fault, whatever the state.
+      if (axrd_stray) begin
+        if (m_rd_fault_at < 0) m_rd_fault_at = c + 1;
+        stray_events++;
+        stray_in_state[m_state]++;
+      end
 
       // ---- next state
       next_state = m_state;
@@ -574,6 +591,7 @@ module tb_ctrl;
           m_overrun_at     = -1;
           m_sat_at         = -1;
           m_wr_err_at      = -1;
+          m_rd_fault_at    = -1;
           m_frame          = 0;
           m_load_started   = 1'b0;
           m_load_start_lo  = c + 1;
@@ -664,6 +682,17 @@ module tb_ctrl;
     cycle = cycle + 1;
   end
 
+  // ------------------------------------------------------------ stray-beat pulses
+  // Driven after the stimulus of the cycle has settled; never in the cycle that leaves IDLE for
+  // CONFIG, where clearing and setting the flag meet.
+  bit stray_force;
+  always @(posedge clk) begin
+    #2;
+    if (!rst_n || (m_state == USP_ST_IDLE && enable)) axrd_stray = 1'b0;
+    else axrd_stray = stray_force || ($urandom % 1000 < stray_pct);
+    stray_force = 1'b0;
+  end
+
   // ------------------------------------------------------------ stimulus tasks
   task automatic step;
     @(posedge clk);
@@ -745,6 +774,22 @@ module tb_ctrl;
     tick_at(at, 1 + $urandom % 3);
   endtask
 
+  // One stray-beat pulse in the next cycle that allows it.
+  task automatic stray_pulse(input string what);
+    int events_before;
+    int waited;
+    events_before = stray_events;
+    stray_force = 1'b1;
+    waited = 0;
+    while (stray_events == events_before) begin
+      stray_force = 1'b1;
+      step();
+      waited++;
+      if (waited > 10) $fatal(1, "%s: stray pulse not delivered", what);
+    end
+    stray_force = 1'b0;
+  endtask
+
   task automatic do_reset(input int cycles);
     rst_n = 1'b0;
     enable = 1'b0;
@@ -780,6 +825,10 @@ module tb_ctrl;
     drain_resp_cycles = 4;
     sat_pct = 0;
     axwr_err = 1'b0;
+    stray_pct = 0;
+    stray_force = 1'b0;
+    stray_events = 0;
+    for (int state = 0; state < 8; state++) stray_in_state[state] = 0;
     enable = 1'b0;
     frame_tick = 1'b0;
     set_cfg(3);
@@ -924,6 +973,7 @@ module tb_ctrl;
       load_cycles = 10 + $urandom % 50;
       enable = 1'b1;
       wait_state(USP_ST_ERROR, 1000, "loader failure");
+      if (fault == 0) stray_pulse("stray in ERROR");
       tick_at(cycle + 3, 1);
       repeat (10) step();
       disarm("loader failure");
@@ -935,7 +985,7 @@ module tb_ctrl;
     arm(20, 0);
     sat_pct = 50;
     frame_after(280);
-    tick_at(m_T + 3, 1);  // overrun
+    tick_at(m_T + 5, 1);  // overrun (after the accepted tick of up to 3 cycles has fallen)
     frame_after(10);
     sat_pct  = 0;
     axwr_err = 1'b1;
@@ -943,13 +993,43 @@ module tb_ctrl;
     axwr_err = 1'b0;
     repeat (3) step();
     if (status_overrun !== 1'b1 || status_sat !== 1'b1 || status_wr_err !== 1'b1)
-      $fatal(1, "sticky flags not all set");
+      $fatal(
+          1,
+          "sticky flags not all set: overrun %b sat %b wr_err %b",
+          status_overrun,
+          status_sat,
+          status_wr_err
+      );
     frame_after(5);
     disarm("sticky");
     if (status_overrun !== 1'b1 || status_wr_err !== 1'b1) $fatal(1, "sticky flags lost in IDLE");
     set_cfg(2);
     arm(20, 0);  // the model checks them clear from CONFIG on
     disarm("sticky clear");
+
+    // ---------------- stray R beats: status_rd_fault set in any state, held, cleared on CONFIG
+    stray_pulse("stray in IDLE");
+    repeat (20) step();
+    if (status_rd_fault !== 1'b1) $fatal(1, "stray beat in IDLE did not set status_rd_fault");
+    set_cfg(2);
+    arm(20, 0);  // cleared on leaving IDLE (the model checks it from CONFIG on)
+    if (status_rd_fault !== 1'b0) $fatal(1, "status_rd_fault not cleared by enable");
+    stray_pulse("stray in ARMED");
+    frame_after(280);
+    frame_after(10);
+    tick_at(cycle + 2, 1);  // a new frame runs with the flag set; then a stray in RUN
+    repeat (4) step();
+    stray_pulse("stray in RUN");
+    frame_after(10);
+    disarm("stray");
+    if (status_rd_fault !== 1'b1) $fatal(1, "status_rd_fault lost in IDLE");
+    set_cfg(2);
+    load_cycles = 80;
+    enable = 1'b1;
+    wait_state(USP_ST_LOAD, 10, "stray in LOAD");
+    stray_pulse("stray in LOAD");
+    wait_state(USP_ST_ARMED, 1000, "stray in LOAD");
+    disarm("stray in LOAD");
 
     // ---------------- late drain: the next output bank is still busy at a tick
     set_cfg(2);
@@ -970,6 +1050,7 @@ module tb_ctrl;
     wait_state(USP_ST_ARMED, 1000, "stop in ARMED");
     enable = 1'b0;
     wait_state(USP_ST_STOPPING, 5, "stop in ARMED");
+    stray_pulse("stray in STOPPING");
     wait_state(USP_ST_IDLE, 2000, "stop in ARMED");
     set_cfg(3);
     arm(60, 0);
@@ -1002,7 +1083,8 @@ module tb_ctrl;
     frame_after(20);
     disarm("after reset");
 
-    // ---------------- seeded random enable periods
+    // ---------------- seeded random enable periods, with random stray pulses
+    stray_pct = 3;
     for (int period = 0; period < 12; period++) begin
       set_cfg(1 + $urandom % 8);
       sat_pct = $urandom % 10;
@@ -1018,6 +1100,9 @@ module tb_ctrl;
     end
 
     if (results == 0 || check_count == 0) $fatal(1, "no checks ran");
+    foreach (stray_in_state[state])
+    if (state != USP_ST_CONFIG && state <= USP_ST_STOPPING && stray_in_state[state] == 0)
+      $fatal(1, "no stray pulse in state %s", state_name(3'(state)));
     $display("TEST PASSED: ctrl checks=%0d results=%0d good=%0d bad=%0d dropped=%0d", check_count,
              results, judged_good, judged_bad, dropped_ticks);
     $finish;
