@@ -1,6 +1,7 @@
-// AXI4 master protocol checker for the ubiety-spectra bus subset (spec sections 3 and 10).
+// AXI4 master protocol checker for the ubiety-spectra bus subset (spec sections 3, 6.8 and 10).
 // Ports are named like the usp_top pins so that it binds to usp_top, usp_axi_rd, usp_axi_wr or
-// a testbench; unused channels may be tied inactive. Tracks one read and one write burst.
+// a testbench; unused channels may be tied inactive. Tracks one read and one write burst. A test
+// that sends stray R beats on purpose sets stray_ok.
 module usp_axi_chk (
     input logic        clk,
     input logic        rst_n,
@@ -54,12 +55,15 @@ module usp_axi_chk (
   assign w_hs  = m_axi_wvalid && m_axi_wready;
   assign b_hs  = m_axi_bvalid && m_axi_bready;
 
+  logic stray_ok;  // set by a test whose slave sends R beats with no burst outstanding
+  initial stray_ok = 1'b0;
+
   // ------------------------------------------------------------ read burst tracking
-  // A burst ends on its expected beat count (ARLEN + 1), whatever RLAST says.
+  // A burst ends at its first beat with RLAST or on its expected beat count (ARLEN + 1).
   logic       chk_rd_out_q;
   logic [4:0] chk_rd_left_q;
   logic       rd_last_beat;
-  assign rd_last_beat = r_hs && chk_rd_out_q && (chk_rd_left_q == 5'd1);
+  assign rd_last_beat = r_hs && chk_rd_out_q && (chk_rd_left_q == 5'd1 || m_axi_rlast);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -268,7 +272,7 @@ module usp_axi_chk (
 
   // Slave-side rules, so that a testbench slave model cannot hide a master fault.
   a_r_has_ar :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid |-> chk_rd_out_q)
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid |-> chk_rd_out_q || stray_ok)
   else $error("AXI: RVALID without an outstanding read burst");
 
   a_b_after_w :

@@ -1,6 +1,9 @@
 // Unit test of usp_axi_rd (spec sections 6.8, 9 and 10) against an AXI slave model: loader
 // bursts of 1..16 beats with RREADY throttling, frame fetches into both banks with an input
 // bank model, faults (RRESP, RID, RLAST), fetch close, back-to-back fetches, reset mid-burst.
+// A burst ends at its first RLAST or its expected count; a slave that cuts a burst with an early
+// RLAST and one that omits RLAST leave the master free for the next burst; R beats with no
+// burst outstanding are accepted, dropped and flagged on axrd_stray.
 module tb_axi_rd;
   `include "usp_defs.vh"
 
@@ -9,6 +12,8 @@ module tb_axi_rd;
   localparam integer RLAST_NORMAL = 0;
   localparam integer RLAST_EARLY = 1;
   localparam integer RLAST_MISSING = 2;
+  localparam integer RLAST_EARLY_TAIL = 3;
+  localparam integer STRAY_SEQ = -2;
 
   logic        clk;
   logic        rst_n;
@@ -50,16 +55,19 @@ module tb_axi_rd;
   logic [ 3:0] axrd_ibank_wr_beat;
   logic [31:0] axrd_ibank_wr_data;
   logic        axrd_idle;
+  logic        axrd_stray;
 
   int          beat_seq;
   int          beat_index;
   int          beat_len;
   logic        beat_bad;
+  logic        beat_end;
 
   typedef struct {
     logic [31:0] data;
     logic        err;
     logic        last;
+    bit          cut;    // ends its burst early: last may be flagged or not (6.8 leaves it open)
     longint      stamp;
   } ldr_beat_t;
 
@@ -105,6 +113,10 @@ module tb_axi_rd;
   int bursts_done;
   logic [31:0] req_addr_log[int];
   logic [3:0] req_len_log[int];
+  longint stray_hs_at[$];  // cycles of stray-beat handshakes not yet flagged
+  int stray_flags;  // axrd_stray pulses
+  int cut_bursts;  // bursts ended by an early RLAST
+  int missing_last;  // bursts ended without RLAST
 
   usp_axi_rd u_dut (
       .clk               (clk),
@@ -144,7 +156,8 @@ module tb_axi_rd;
       .axrd_ibank_wr_bank(axrd_ibank_wr_bank),
       .axrd_ibank_wr_beat(axrd_ibank_wr_beat),
       .axrd_ibank_wr_data(axrd_ibank_wr_data),
-      .axrd_idle         (axrd_idle)
+      .axrd_idle         (axrd_idle),
+      .axrd_stray        (axrd_stray)
   );
 
   tb_axi_rd_slave u_slave (
@@ -163,7 +176,8 @@ module tb_axi_rd;
       .beat_seq     (beat_seq),
       .beat_index   (beat_index),
       .beat_len     (beat_len),
-      .beat_bad     (beat_bad)
+      .beat_bad     (beat_bad),
+      .beat_end     (beat_end)
   );
 
   bind usp_axi_rd usp_axi_chk u_axi_chk (
@@ -235,6 +249,7 @@ module tb_axi_rd;
     ldr_reqs       = 0;
     req_addr_log.delete();
     req_len_log.delete();
+    stray_hs_at.delete();
   endtask
 
   // ------------------------------------------------------------ monitor (pre-edge values)
@@ -244,13 +259,15 @@ module tb_axi_rd;
     bit        pending;
     bit        pending_now;
     bit        maybe;
+    bit        stray;
     ldr_beat_t lb;
     wr_beat_t  wb;
     cycle = cycle + 1;
     if (!rst_n) begin
       clear_model();
     end else begin
-      r_hs = m_axi_rvalid && m_axi_rready;
+      r_hs  = m_axi_rvalid && m_axi_rready;
+      stray = beat_seq == STRAY_SEQ;
       if (verbose)
         $display(
             "%0d ph %0d reqs %0d/%0d f %0d/%0d ar %b/%b %h r %b/%b seq %0d beat %0d/%0d bad %b st %b cl %b done %b err %b idle %b wr %b",
@@ -280,7 +297,28 @@ module tb_axi_rd;
       // A request raised in this very cycle is not yet visible to axrd_idle.
       pending_now = (req_pending && ldr_req_prev) || (ldr_ars < ldr_reqs - int'(ldr_ar_req && !ldr_req_prev)) ||
           (frame_ar_count < fetch_count - int'(ctrl_fetch_start)) || (ar_hs_count > bursts_done);
-      if (r_hs && beat_index == beat_len) bursts_done++;
+      if (r_hs && !stray && beat_end) begin
+        bursts_done++;
+        if (beat_index != beat_len) cut_bursts++;
+        else if (!m_axi_rlast) missing_last++;
+      end
+
+      // Stray beats: taken at once, never passed on, one axrd_stray pulse each, in the cycle of
+      // the handshake or the next.
+      if (m_axi_rvalid && stray && !m_axi_rready && !req_pending && !ldr_ar_req)
+        $fatal(1, "cycle %0d: a stray R beat is not accepted while the master is idle", cycle);
+      if (r_hs && stray) stray_hs_at.push_back(cycle);
+      if (axrd_stray === 1'b1) begin
+        if (stray_hs_at.size() == 0)
+          $fatal(1, "cycle %0d: axrd_stray without a stray R beat", cycle);
+        void'(stray_hs_at.pop_front());
+        stray_flags++;
+        check_count++;
+      end else if (axrd_stray !== 1'b0) begin
+        $fatal(1, "cycle %0d: axrd_stray is %b", cycle, axrd_stray);
+      end
+      if (stray_hs_at.size() > 0 && stray_hs_at[0] < cycle)
+        $fatal(1, "cycle %0d: stray beat of cycle %0d not flagged", cycle, stray_hs_at[0]);
 
       // Fetch flops, cycle-exact against the model of 6.8.
       if (axrd_fetch_done !== exp_done || axrd_fetch_err !== exp_err)
@@ -335,7 +373,7 @@ module tb_axi_rd;
       end
 
       // R handshake: what the master must pass on.
-      if (r_hs) begin
+      if (r_hs && !stray) begin
         if (phase_frame) begin
           live = fetch_of_seq.exists(beat_seq) && fetch_of_seq[beat_seq] == fetch_count - 1 &&
               !fetch_closed && !ctrl_fetch_close && !ctrl_fetch_start;
@@ -353,7 +391,8 @@ module tb_axi_rd;
         end else begin
           lb.data  = m_axi_rdata;
           lb.err   = beat_bad;
-          lb.last  = (beat_index == beat_len);
+          lb.last  = beat_end;
+          lb.cut   = beat_end && beat_index != beat_len;
           lb.stamp = cycle;
           exp_ldr.push_back(lb);
           if (!ldr_r_ready && !ldr_r_ready_prev)
@@ -379,7 +418,8 @@ module tb_axi_rd;
         if (exp_ldr.size() == 0)
           $fatal(1, "cycle %0d: axrd_ldr_valid without a loader beat", cycle);
         lb = exp_ldr.pop_front();
-        if (axrd_ldr_data !== lb.data || axrd_ldr_err !== lb.err || axrd_ldr_last !== lb.last)
+        if (axrd_ldr_data !== lb.data || axrd_ldr_err !== lb.err ||
+            (axrd_ldr_last !== lb.last && !lb.cut))
           $fatal(
               1,
               "cycle %0d: loader beat data %h err %b last %b expected %h %b %b",
@@ -483,11 +523,10 @@ module tb_axi_rd;
     repeat (3) step();
   endtask
 
-  // One loader burst: request, acknowledge, all beats passed on with random throttling.
+  // One loader burst: request, acknowledge, every beat up to the end of the burst (its expected
+  // count or an RLAST) passed on with random throttling.
   task automatic loader_burst(input logic [31:0] addr, input int beats, input int throttle_pct);
     int waited;
-    int target;
-    target = ldr_valids + beats;
     ldr_ar_req = 1'b1;
     ldr_ar_addr = addr;
     ldr_ar_len = 4'(beats - 1);
@@ -510,7 +549,7 @@ module tb_axi_rd;
     ldr_ar_len = 4'($urandom);
     req_pending = 1'b0;
     waited = 0;
-    while (ldr_valids < target) begin
+    while (!(ldr_ars == ldr_reqs && bursts_done == ar_hs_count && exp_ldr.size() == 0)) begin
       ldr_r_ready = ($urandom % 100) >= throttle_pct;
       step();
       waited++;
@@ -584,6 +623,46 @@ module tb_axi_rd;
     fetch_close();
   endtask
 
+  // Stray R beats while no burst is outstanding: each taken at once and flagged, nothing else.
+  task automatic send_strays(input int count);
+    int target;
+    int waited;
+    target = u_slave.strays_sent + count;
+    u_slave.stray_pending += count;
+    waited = 0;
+    while (u_slave.strays_sent < target || stray_hs_at.size() > 0) begin
+      step();
+      waited++;
+      if (waited > PHASE_TIMEOUT) $fatal(1, "stray beats never taken");
+    end
+    repeat (2) step();
+  endtask
+
+  // A fetch whose burst ends in error (cut by an early RLAST, or without RLAST on its 16th
+  // beat): once the burst has ended, the error flop is set and done only for a full burst.
+  task automatic fetch_faulty(input logic bank, input logic expect_done, input string what);
+    int waited;
+    fetch_start(frame_addr(), bank);
+    waited = 0;
+    while (!(frame_ar_count == fetch_count && bursts_done == ar_hs_count)) begin
+      step();
+      waited++;
+      if (waited > PHASE_TIMEOUT) $fatal(1, "%s: burst never ended", what);
+    end
+    repeat (2) step();
+    if (axrd_fetch_err !== 1'b1 || axrd_fetch_done !== expect_done)
+      $fatal(
+          1,
+          "%s: fetch done/err %b/%b, expected %b/1",
+          what,
+          axrd_fetch_done,
+          axrd_fetch_err,
+          expect_done
+      );
+    check_count++;
+    fetch_close();
+  endtask
+
   task automatic do_reset(input int cycles);
     rst_n = 1'b0;
     drive_idle();
@@ -616,6 +695,9 @@ module tb_axi_rd;
     ldr_ars = 0;
     ldr_reqs = 0;
     ibank_writes = 0;
+    stray_flags = 0;
+    cut_bursts = 0;
+    missing_last = 0;
     ldr_r_ready_prev = 1'b1;
     phase_frame = 1'b0;
     u_slave.data_salt = $urandom;
@@ -672,6 +754,38 @@ module tb_axi_rd;
     loader_burst(loader_addr(7), 7, 30);
     wait_idle("loader after reset");
 
+    // ---------------- loader bursts cut by an early RLAST at every beat, bursts without RLAST:
+    // the error beat is passed on, the burst ends there and the next burst runs at once
+    set_timing(70, 8, 4);
+    for (int cut = 0; cut < USP_BURST_MAX - 1; cut++) begin
+      u_slave.inject(-1, USP_AXI_RESP_OKAY, -1, RLAST_EARLY, cut);
+      loader_burst(loader_addr(16), 16, $urandom % 50);
+      beats = 1 + $urandom % USP_BURST_MAX;
+      loader_burst(loader_addr(beats), beats, $urandom % 50);
+    end
+    for (int pick = 0; pick < 3; pick++) begin
+      beats = (pick == 0) ? 1 : (pick == 1) ? 2 : USP_BURST_MAX;
+      u_slave.inject(-1, USP_AXI_RESP_OKAY, -1, RLAST_MISSING, 0);
+      loader_burst(loader_addr(beats), beats, $urandom % 50);
+      loader_burst(loader_addr(16), 16, 0);
+    end
+    wait_idle("loader RLAST faults");
+    if (cut_bursts < USP_BURST_MAX - 1 || missing_last < 3)
+      $fatal(1, "loader RLAST faults: %0d cut, %0d without RLAST", cut_bursts, missing_last);
+
+    // Stray beats while the loader side is idle, and the rest of a cut burst sent anyway.
+    u_dut.u_axi_chk.stray_ok = 1'b1;
+    send_strays(1);
+    send_strays(2 + $urandom % 3);
+    loader_burst(loader_addr(9), 9, 20);
+    u_slave.inject(-1, USP_AXI_RESP_OKAY, -1, RLAST_EARLY_TAIL, 2 + $urandom % 10);
+    loader_burst(loader_addr(16), 16, 0);
+    wait_idle("loader tail");
+    loader_burst(loader_addr(16), 16, 30);
+    wait_idle("loader strays");
+    u_dut.u_axi_chk.stray_ok = 1'b0;
+    if (stray_flags < 3 + 3) $fatal(1, "only %0d stray beats flagged", stray_flags);
+
     // ---------------- frame fetches
     phase_frame = 1'b1;
     set_timing(100, 0, 0);
@@ -711,6 +825,61 @@ module tb_axi_rd;
     end
     wait_idle("fetch phase");
 
+    // ---------------- fetches cut by an early RLAST, without RLAST, and stray beats
+    set_timing(60, 8, 4);
+    for (int cut = 0; cut < USP_BEATS - 1; cut += 1 + $urandom % 3) begin
+      u_slave.inject(-1, USP_AXI_RESP_OKAY, -1, RLAST_EARLY, cut);
+      fetch_faulty(1'($urandom), 1'b0, "fetch cut by an early RLAST");
+      fetch_full(1'($urandom));
+    end
+    u_slave.inject(-1, USP_AXI_RESP_OKAY, -1, RLAST_EARLY, USP_BEATS - 2);
+    fetch_faulty(1'b0, 1'b0, "fetch cut before its last beat");
+    fetch_full(1'b1);
+    u_slave.inject(-1, USP_AXI_RESP_OKAY, -1, RLAST_MISSING, 0);
+    fetch_faulty(1'b1, 1'b1, "fetch without RLAST");
+    fetch_full(1'b0);
+    // A cut fetch with the next one started behind it: its AR follows the cut.
+    u_slave.inject(-1, USP_AXI_RESP_OKAY, -1, RLAST_EARLY, 1 + $urandom % 8);
+    fetch_start(frame_addr(), 1'b0);
+    delay = 0;
+    while (frame_ar_count != fetch_count) begin
+      step();
+      delay++;
+      if (delay > PHASE_TIMEOUT) $fatal(1, "cut fetch never issued");
+    end
+    fetch_close();
+    fetch_full(1'b1);
+    wait_idle("fetch RLAST faults");
+    u_dut.u_axi_chk.stray_ok = 1'b1;
+    send_strays(1 + $urandom % 3);
+    // A fetch that is done but not yet judged keeps its flags and its bank through stray beats.
+    fetch_start(frame_addr(), 1'b1);
+    delay = 0;
+    while (axrd_fetch_done !== 1'b1) begin
+      step();
+      delay++;
+      if (delay > PHASE_TIMEOUT) $fatal(1, "fetch before strays never done");
+    end
+    send_strays(2);
+    if (axrd_fetch_done !== 1'b1 || axrd_fetch_err !== 1'b0)
+      $fatal(1, "stray beats changed the fetch flags to %b/%b", axrd_fetch_done, axrd_fetch_err);
+    for (int beat = 0; beat < USP_BEATS; beat++)
+    if ({ibank_model[1][2*beat+1], ibank_model[1][2*beat]} !== u_slave.read_word(
+            fetch_addr[fetch_count-1] + 32'(4 * beat)
+        ))
+      $fatal(1, "bank 1 beat %0d changed by stray beats", beat);
+    fetch_close();
+    // The rest of a cut fetch sent anyway: stray beats, the bank stays as it was.
+    u_slave.inject(-1, USP_AXI_RESP_OKAY, -1, RLAST_EARLY_TAIL, 1 + $urandom % 12);
+    fetch_start(frame_addr(), 1'b0);
+    wait_idle("fetch tail");
+    if (axrd_fetch_err !== 1'b1 || axrd_fetch_done !== 1'b0)
+      $fatal(1, "fetch with a tail after RLAST: done/err %b/%b", axrd_fetch_done, axrd_fetch_err);
+    fetch_close();
+    fetch_full(1'b0);
+    wait_idle("fetch strays");
+    u_dut.u_axi_chk.stray_ok = 1'b0;
+
     // Bad input: a close with no fetch running changes nothing.
     fetch_close();
     repeat (4) step();
@@ -726,7 +895,8 @@ module tb_axi_rd;
     wait_idle("end");
 
     if (ibank_writes == 0 || check_count == 0) $fatal(1, "no checks ran");
-    $display("TEST PASSED: axi_rd checks=%0d", check_count);
+    $display("TEST PASSED: axi_rd checks=%0d cut=%0d no_rlast=%0d strays=%0d", check_count,
+             cut_bursts, missing_last, stray_flags);
     $finish;
   end
 

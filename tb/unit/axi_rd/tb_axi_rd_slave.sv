@@ -1,5 +1,7 @@
 // AXI4 read slave model for the read-master tests: random ARREADY, programmable first-beat
-// latency and per-beat waits, per-burst fault injection (RRESP, RID, early or missing RLAST).
+// latency and per-beat waits, per-burst fault injection (RRESP, RID, early or missing RLAST),
+// stray R beats with no burst outstanding. A beat with RLAST ends the burst (the slave sends no
+// more of it) unless the tail mode sends the rest anyway, which the master sees as stray beats.
 // Memory words come from a sparse store, or from a hash of the address where unwritten.
 module tb_axi_rd_slave (
     input  logic        clk,
@@ -14,18 +16,23 @@ module tb_axi_rd_slave (
     output logic        m_axi_rlast,
     output logic        m_axi_rvalid,
     input  logic        m_axi_rready,
-    // Presented beat: burst sequence number (AR order from reset), beat index, burst length
-    // minus one, and whether the beat breaks a rule (bus error as the master must see it).
+    // Presented beat: burst sequence number (AR order from reset, STRAY_SEQ for a beat the
+    // master must take as stray), beat index, burst length minus one, whether the beat breaks a
+    // rule (bus error as the master must see it) and whether it ends the burst (RLAST or the
+    // expected count).
     output int          beat_seq,
     output int          beat_index,
     output int          beat_len,
-    output logic        beat_bad
+    output logic        beat_bad,
+    output logic        beat_end
 );
   `include "usp_defs.vh"
 
   localparam integer RLAST_NORMAL = 0;
   localparam integer RLAST_EARLY = 1;
   localparam integer RLAST_MISSING = 2;
+  localparam integer RLAST_EARLY_TAIL = 3;  // early RLAST, then the rest of the burst anyway
+  localparam integer STRAY_SEQ = -2;
 
   typedef struct {
     logic [31:0] addr;
@@ -37,6 +44,7 @@ module tb_axi_rd_slave (
     int          rlast_mode;
     int          rlast_beat;
     int          first_lat;
+    bit          tail;        // the master has ended this burst; the rest are stray beats
   } burst_t;
 
   // Timing knobs, set by the testbench at any time.
@@ -58,6 +66,10 @@ module tb_axi_rd_slave (
   // Fault on the beat that reads one address: 0 none, 1 SLVERR, 2 DECERR, 3 RID, 4 RLAST flip.
   int                 fault_kind = 0;
   logic        [31:0] fault_addr = 32'd0;
+  // Stray beats to send while no burst is queued (ARREADY is held low meanwhile).
+  int                 stray_pending = 0;
+  int                 strays_sent = 0;
+  bit                 stray_on_bus;
   logic        [31:0] mem_store                          [int unsigned];
 
   burst_t             burst_queue                        [$];
@@ -103,19 +115,30 @@ module tb_axi_rd_slave (
       beat_index    <= -1;
       beat_len      <= -1;
       beat_bad      <= 1'b0;
+      beat_end      <= 1'b0;
       burst_queue.delete();
-      ar_count     = 0;
-      cur_beat     = 0;
-      wait_cnt     = 0;
-      head_started = 1'b0;
+      stray_pending = 0;
+      stray_on_bus  = 1'b0;
+      ar_count      = 0;
+      cur_beat      = 0;
+      wait_cnt      = 0;
+      head_started  = 1'b0;
     end else begin
       // Completed R beat.
-      if (m_axi_rvalid && m_axi_rready) begin
-        if (cur_beat == burst_queue[0].len) begin
+      if (m_axi_rvalid && m_axi_rready && stray_on_bus) begin
+        stray_on_bus = 1'b0;
+        stray_pending--;
+        strays_sent++;
+        wait_cnt = rand_wait();
+        m_axi_rvalid <= 1'b0;
+      end else if (m_axi_rvalid && m_axi_rready) begin
+        if (cur_beat == burst_queue[0].len ||
+            (m_axi_rlast && burst_queue[0].rlast_mode != RLAST_EARLY_TAIL)) begin
           void'(burst_queue.pop_front());
           cur_beat     = 0;
           head_started = 1'b0;
         end else begin
+          if (m_axi_rlast) burst_queue[0].tail = 1'b1;
           cur_beat++;
         end
         wait_cnt = rand_wait();
@@ -131,6 +154,7 @@ module tb_axi_rd_slave (
         burst.len       = int'(m_axi_arlen);
         burst.seq       = ar_count;
         burst.first_lat = first_lat_min + $urandom % (first_lat_max - first_lat_min + 1);
+        burst.tail      = 1'b0;
         if (inj_pending) begin
           burst.err_beat   = inj_err_beat;
           burst.err_resp   = inj_err_resp;
@@ -148,9 +172,28 @@ module tb_axi_rd_slave (
         burst_queue.push_back(burst);
         ar_count++;
       end
-      m_axi_arready <= ($urandom % 100) < arready_pct;
+      m_axi_arready <= (($urandom % 100) < arready_pct) && stray_pending == 0;
+      // A stray beat, only while no burst is queued and no AR can be taken.
+      if (!(m_axi_rvalid && !m_axi_rready) && burst_queue.size() == 0 && stray_pending > 0 &&
+          !stray_on_bus) begin
+        if (wait_cnt == 0) begin
+          stray_on_bus = 1'b1;
+          m_axi_rvalid <= 1'b1;
+          m_axi_rdata  <= $urandom;
+          m_axi_rresp  <= 2'($urandom);
+          m_axi_rid    <= ($urandom % 3 == 0) ? 4'($urandom) : 4'd0;
+          m_axi_rlast  <= 1'($urandom);
+          beat_seq     <= STRAY_SEQ;
+          beat_index   <= 0;
+          beat_len     <= 0;
+          beat_bad     <= 1'b0;
+          beat_end     <= 1'b0;
+        end else begin
+          wait_cnt--;
+        end
+      end
       // Next beat, unless one is still waiting for RREADY.
-      if (!(m_axi_rvalid && !m_axi_rready) && burst_queue.size() > 0) begin
+      if (!(m_axi_rvalid && !m_axi_rready) && !stray_on_bus && burst_queue.size() > 0) begin
         if (!head_started) begin
           head_started = 1'b1;
           wait_cnt     = burst_queue[0].first_lat;
@@ -161,9 +204,9 @@ module tb_axi_rd_slave (
           resp    = (cur_beat == burst.err_beat) ? burst.err_resp : USP_AXI_RESP_OKAY;
           rid     = (cur_beat == burst.rid_beat) ? 4'(1 + $urandom % 15) : 4'd0;
           case (burst.rlast_mode)
-            RLAST_EARLY:   last_bit = is_last || (cur_beat == burst.rlast_beat);
+            RLAST_EARLY, RLAST_EARLY_TAIL: last_bit = is_last || (cur_beat == burst.rlast_beat);
             RLAST_MISSING: last_bit = 1'b0;
-            default:       last_bit = is_last;
+            default: last_bit = is_last;
           endcase
           if (fault_kind != 0 && burst.addr + 32'(4 * cur_beat) == fault_addr) begin
             case (fault_kind)
@@ -178,10 +221,11 @@ module tb_axi_rd_slave (
           m_axi_rresp  <= resp;
           m_axi_rid    <= rid;
           m_axi_rlast  <= last_bit;
-          beat_seq     <= burst.seq;
+          beat_seq     <= burst.tail ? STRAY_SEQ : burst.seq;
           beat_index   <= cur_beat;
           beat_len     <= burst.len;
           beat_bad     <= (resp != USP_AXI_RESP_OKAY) || (rid != 4'd0) || (last_bit != is_last);
+          beat_end     <= !burst.tail && (last_bit || is_last);
         end else begin
           wait_cnt--;
         end

@@ -1,7 +1,8 @@
 // Unit test of usp_loader with the trimmed link mask (spec sections 6.10, 7 and 8), through
 // the real usp_axi_rd, a slave model, usp_imem and both usp_coef_mem: images built here from
-// the image format, checked word by word; header faults, every instruction error class at the
-// first, a middle and the last word, bus errors, abort and reset in the middle of a load.
+// the image format, checked word by word; the region size of the header on ldr_rsz; header
+// faults, every instruction error class at the first, a middle and the last word, bus errors,
+// abort and reset in the middle of a load.
 module tb_loader;
   `include "usp_defs.vh"
   `include "trimmed/usp_link_mask.vh"
@@ -21,6 +22,7 @@ module tb_loader;
   logic [159:0] prog[USP_IMEM_DEPTH];
   logic [15:0] coefs[2][USP_COEF_DEPTH];
   int prog_n;
+  int prog_rsz;  // region size RSZ of the image under test (header word 1, bits 21:16)
   int coef_n[2];
   logic [31:0] image_base;
   bit expect_ok;
@@ -33,6 +35,9 @@ module tb_loader;
   int coef_writes[2];
   int done_count;
   int fail_count;
+  bit rsz_held;  // from a done pulse to the next load start ldr_rsz must hold the image's RSZ
+  int rsz_expect;
+  int rsz_checks;
   logic [31:0] next_read_addr;
   bit writes_free;  // after a fault or abort, writes are not compared
 
@@ -74,8 +79,23 @@ module tb_loader;
           check_count++;
         end
       end
-      if (ldr_done === 1'b1) done_count++;
+      if (ldr_done === 1'b1) begin
+        done_count++;
+        rsz_held   = 1'b1;
+        rsz_expect = prog_rsz;
+      end
       if (ldr_fail === 1'b1) fail_count++;
+      if (ctrl_load_start === 1'b1) rsz_held = 1'b0;
+      if (rsz_held) begin
+        if (ldr_rsz !== 6'(rsz_expect))
+          $fatal(
+              1, "cycle %0d: ldr_rsz %0d, the loaded image has RSZ %0d", cycle, ldr_rsz, rsz_expect
+          );
+        rsz_checks++;
+        check_count++;
+      end
+    end else begin
+      rsz_held = 1'b0;
       // The image is read in order in bursts; a legal image is never read beyond its end.
       if (m_axi_arvalid && m_axi_arready && check_reads) begin
         if (m_axi_araddr !== next_read_addr)
@@ -138,6 +158,9 @@ module tb_loader;
     word = put(word, USP_F_ALU_LSB, 4, op);
     if (op == USP_ALU_LD || op == USP_ALU_ST) word = put(word, USP_F_ALU_LSB + 4, 2, $urandom % 3);
     word = put(word, USP_F_ALU_LSB + 6, 16, $urandom);
+    // A rotation step below RSZ, none without a region.
+    if (prog_rsz > 0 && $urandom % 2 == 0)
+      word = put(word, USP_F_ROT_LSB, USP_F_ROT_W, $urandom % prog_rsz);
     return word;
   endfunction
 
@@ -186,7 +209,7 @@ module tb_loader;
           0: word = put(word, USP_F_ALU_LSB, 4, 12 + $urandom % 4);
           1: word = put(word, 69 + 21 * ($urandom % 2) + 3, 2, 3);
           2: word = put(word, USP_F_SEQ_LSB, 2, 3);
-          default: word = put(word, 154 + $urandom % 6, 1, 1);
+          default: word = put(word, USP_F_RSVD_LSB, USP_F_RSVD_W, 1);
         endcase
       end
       USP_ERR_WCONF: begin
@@ -195,6 +218,14 @@ module tb_loader;
         word = put(word, USP_F_WP_LSB + 9, 3, USP_WSRC_MAC1);
         word = put(word, USP_F_WP_LSB + 12, 6, 17);
       end
+      // A step at or above RSZ, or any step without a region.
+      USP_ERR_ROT:
+      word = put(
+          word,
+          USP_F_ROT_LSB,
+          USP_F_ROT_W,
+          (prog_rsz == 0) ? 1 + $urandom % 31 : prog_rsz + $urandom % (32 - prog_rsz)
+      );
       USP_ERR_LOOP: begin
         word = put(word, USP_F_SEQ_LSB, 2, USP_SEQ_LOOP);
         word = put(word, USP_F_SEQ_LSB + 12, 9, k + 1);
@@ -228,7 +259,8 @@ module tb_loader;
   endtask
 
   task automatic pack_legal;
-    pack_image(USP_IMAGE_MAGIC, USP_IMAGE_VERSION, 32'(prog_n), {16'(coef_n[1]), 16'(coef_n[0])});
+    pack_image(USP_IMAGE_MAGIC, {10'd0, 6'(prog_rsz), 16'(USP_IMAGE_VERSION)}, 32'(prog_n), {
+               16'(coef_n[1]), 16'(coef_n[0])});
   endtask
 
   task automatic place_image(input logic [31:0] base);
@@ -416,6 +448,7 @@ module tb_loader;
     int n;
     int k;
     int position;
+    int rsz_cases[6] = '{0, 1, 17, 20, 32, 2 + $urandom % 30};
     logic [31:0] base;
     logic [3:0] code;
     string what;
@@ -426,6 +459,9 @@ module tb_loader;
     writes_free = 1'b1;
     check_reads = 1'b0;
     image_base = 32'd0;
+    prog_rsz = 0;
+    rsz_held = 1'b0;
+    rsz_checks = 0;
     ctrl_load_start = 1'b0;
     ctrl_load_abort = 1'b0;
     ctrl_prog_base = 32'd0;
@@ -456,6 +492,35 @@ module tb_loader;
     for (int iteration = 0; iteration < 12; iteration++)
     load_legal("random legal", 1 + $urandom % 40, $urandom % 70, $urandom % 70, random_base());
 
+    // ---------------- region size: RSZ 0, 1, 17, 20, 32 and random load, with steps below RSZ in
+    // the program, and ldr_rsz holds the image's RSZ from done to the next load start
+    foreach (rsz_cases[index]) begin
+      prog_rsz = rsz_cases[index];
+      $sformat(what, "RSZ %0d", prog_rsz);
+      load_legal(what, 2 + $urandom % 30, $urandom % 20, $urandom % 20, random_base());
+      repeat (20 + $urandom % 50) step();
+    end
+    prog_rsz = $urandom % 33;
+    load_legal("random RSZ", 2 + $urandom % 30, $urandom % 20, $urandom % 20, random_base());
+    if (rsz_checks == 0) $fatal(1, "ldr_rsz never checked");
+    // RSZ over 32 and a non-zero bit in 31:22 of word 1 are header faults.
+    make_program(6);
+    make_coefs(4, 4);
+    for (int fault = 0; fault < 5; fault++) begin
+      random_timing();
+      case (fault)
+        0: pack_image(USP_IMAGE_MAGIC, {10'd0, 6'd33, 16'd1}, 6, {16'd4, 16'd4});
+        1: pack_image(USP_IMAGE_MAGIC, {10'd0, 6'(34 + $urandom % 30), 16'd1}, 6, {16'd4, 16'd4});
+        2: pack_image(USP_IMAGE_MAGIC, {10'd0, 6'd63, 16'd1}, 6, {16'd4, 16'd4});
+        3:
+        pack_image(USP_IMAGE_MAGIC, {10'(1 << ($urandom % 10)), 6'd20, 16'd1}, 6, {16'd4, 16'd4});
+        default: pack_image(USP_IMAGE_MAGIC, {10'h3FF, 6'd0, 16'd1}, 6, {16'd4, 16'd4});
+      endcase
+      $sformat(what, "RSZ header fault %0d", fault);
+      load_bad(what, random_base(), USP_ERR_HEADER, 9'd0);
+    end
+    prog_rsz = 0;
+
     // ---------------- header faults: code HEADER, index 0
     make_program(6);
     make_coefs(4, 4);
@@ -478,6 +543,7 @@ module tb_loader;
     for (code = USP_ERR_LINK; code <= USP_ERR_END; code++) begin
       for (position = 0; position < 3; position++) begin
         random_timing();
+        prog_rsz = $urandom % 33;
         n = 3 + $urandom % 30;
         k = (position == 0) ? 0 : (position == 1) ? 1 + $urandom % (n - 2) : n - 1;
         make_program(n);
@@ -488,6 +554,22 @@ module tb_loader;
         load_bad(what, random_base(), code, 9'(k));
       end
     end
+    prog_rsz = 0;
+    // A rotation step with no region, or at or above RSZ: code ROT, the last word included.
+    for (int position = 0; position < 6; position++) begin
+      random_timing();
+      prog_rsz = (position % 3 == 0) ? 0 : (position % 3 == 1) ? 1 + $urandom % 16 : 31;
+      n = 3 + $urandom % 30;
+      k = (position < 2) ? 0 : (position < 4) ? 1 + $urandom % (n - 2) : n - 1;
+      make_program(n);
+      make_coefs($urandom % 9, $urandom % 9);
+      break_word(k, USP_ERR_ROT);
+      pack_legal();
+      $sformat(what, "ROT at word %0d of %0d, RSZ %0d", k, n, prog_rsz);
+      load_bad(what, random_base(), USP_ERR_ROT, 9'(k));
+    end
+    prog_rsz = 0;
+
     // END misplaced in a one-word program: the only word is not END.
     make_program(1);
     make_coefs(0, 0);

@@ -27,6 +27,7 @@ int beat_seq;
 int beat_index;
 int beat_len;
 logic beat_bad;
+logic beat_end;
 
 logic ctrl_load_start;
 logic ctrl_load_abort;
@@ -52,6 +53,7 @@ logic ldr_fail;
 logic [3:0] ldr_err_code;
 logic [8:0] ldr_err_index;
 logic ldr_busy;
+logic [5:0] ldr_rsz;
 logic axrd_fetch_done;
 logic axrd_fetch_err;
 logic axrd_ibank_wr_en;
@@ -59,6 +61,7 @@ logic axrd_ibank_wr_bank;
 logic [3:0] axrd_ibank_wr_beat;
 logic [31:0] axrd_ibank_wr_data;
 logic axrd_idle;
+logic axrd_stray;
 
 // Engine-side read ports of the memories, used to read the load back.
 logic seq_imem_rd_en;
@@ -106,7 +109,8 @@ usp_axi_rd u_axi_rd (
     .axrd_ibank_wr_bank(axrd_ibank_wr_bank),
     .axrd_ibank_wr_beat(axrd_ibank_wr_beat),
     .axrd_ibank_wr_data(axrd_ibank_wr_data),
-    .axrd_idle         (axrd_idle)
+    .axrd_idle         (axrd_idle),
+    .axrd_stray        (axrd_stray)
 );
 
 usp_loader #(
@@ -137,7 +141,8 @@ usp_loader #(
     .ldr_fail        (ldr_fail),
     .ldr_err_code    (ldr_err_code),
     .ldr_err_index   (ldr_err_index),
-    .ldr_busy        (ldr_busy)
+    .ldr_busy        (ldr_busy),
+    .ldr_rsz         (ldr_rsz)
 );
 
 usp_imem u_imem (
@@ -186,7 +191,8 @@ tb_axi_rd_slave u_slave (
     .beat_seq     (beat_seq),
     .beat_index   (beat_index),
     .beat_len     (beat_len),
-    .beat_bad     (beat_bad)
+    .beat_bad     (beat_bad),
+    .beat_end     (beat_end)
 );
 
 bind usp_axi_rd usp_axi_chk u_axi_chk (
