@@ -1,6 +1,7 @@
-// Unit test of usp_validate (spec sections 4.1, 4.8, 4.9 and 8): the trimmed-mask and the
-// all-ones instances against the reference model's vector files, then directed priority and
-// link cases and seeded random words against a rule model written here from section 8.
+// Unit test of usp_validate (spec sections 4.1, 4.8, 4.9, 4.10 and 8): the trimmed-mask and the
+// all-ones instances against the reference model's vector files (region size RSZ on
+// ldr_val_rsz), then directed priority, link and rotation cases and seeded random words against
+// a rule model written here from section 8.
 module tb_validate;
   `include "usp_defs.vh"
   `include "trimmed/usp_link_mask.vh"
@@ -13,16 +14,20 @@ module tb_validate;
   logic        [  9:0] count_trim;
   logic        [  1:0] depth_trim;
   logic        [  8:0] top_end_trim;
+  logic        [  5:0] rsz_trim;
   logic        [  3:0] code_trim;
   logic        [159:0] word_full;
   logic        [  8:0] index_full;
   logic        [  9:0] count_full;
   logic        [  1:0] depth_full;
   logic        [  8:0] top_end_full;
+  logic        [  5:0] rsz_full;
   logic        [  3:0] code_full;
 
   int unsigned         seed;
   int unsigned         check_count;
+  int unsigned         rot_count;  // checks whose expected code is ROT
+  int                  rsz_classes                                     [5] = '{0, 1, 17, 20, 32};
 
   usp_validate #(
       .LINK_MASK(USP_LINK_MASK)
@@ -32,6 +37,7 @@ module tb_validate;
       .ldr_val_count  (count_trim),
       .ldr_val_depth  (depth_trim),
       .ldr_val_top_end(top_end_trim),
+      .ldr_val_rsz    (rsz_trim),
       .val_err_code   (code_trim)
   );
 
@@ -43,13 +49,14 @@ module tb_validate;
       .ldr_val_count  (count_full),
       .ldr_val_depth  (depth_full),
       .ldr_val_top_end(top_end_full),
+      .ldr_val_rsz    (rsz_full),
       .val_err_code   (code_full)
   );
 
   // Rule model of section 8, in priority order.
   function automatic logic [3:0] rule_model(input logic [159:0] word, input int index,
                                             input int count, input int depth, input int top_end,
-                                            input logic [32:0] mask);
+                                            input int rsz, input logic [32:0] mask);
     logic [5:0] reg_code;
     logic [2:0] sel_code;
     logic [2:0] src_code [3];
@@ -58,6 +65,7 @@ module tb_validate;
     logic [1:0] alu_am;
     logic [1:0] seq_op;
     int         loop_end;
+    int         step;
     bit         bad;
 
     for (int port = 0; port < USP_NWPORT; port++) begin
@@ -68,6 +76,7 @@ module tb_validate;
     alu_am = word[USP_F_ALU_LSB+4+:2];
     seq_op = word[USP_F_SEQ_LSB+:2];
     loop_end = int'(word[USP_F_SEQ_LSB+USP_F_SEQ_END_OFS+:9]);
+    step = int'(word[USP_F_ROT_LSB+:USP_F_ROT_W]);
 
     bad = 1'b0;
     for (int port = 0; port < USP_NRPORT; port++) begin
@@ -97,8 +106,11 @@ module tb_validate;
     if (alu_am == 2'd3) bad = 1'b1;
     if (alu_am != 2'd0 && alu_op != USP_ALU_LD && alu_op != USP_ALU_ST) bad = 1'b1;
     if (seq_op == 2'd3) bad = 1'b1;
-    if (word[159:154] != 6'd0) bad = 1'b1;
+    if (word[USP_F_RSVD_LSB] != 1'b0) bad = 1'b1;
     if (bad) return USP_ERR_OP;
+
+    // A non-zero step needs a region larger than it.
+    if (step != 0 && (rsz == 0 || step >= rsz)) return USP_ERR_ROT;
 
     for (int first = 0; first < USP_NWPORT; first++)
     for (int second = first + 1; second < USP_NWPORT; second++)
@@ -120,61 +132,67 @@ module tb_validate;
   endfunction
 
   task automatic apply_both(input logic [159:0] word, input int index, input int count,
-                            input int depth, input int top_end);
+                            input int depth, input int top_end, input int rsz);
     word_trim    = word;
     index_trim   = 9'(index);
     count_trim   = 10'(count);
     depth_trim   = 2'(depth);
     top_end_trim = 9'(top_end);
+    rsz_trim     = 6'(rsz);
     word_full    = word;
     index_full   = 9'(index);
     count_full   = 10'(count);
     depth_full   = 2'(depth);
     top_end_full = 9'(top_end);
+    rsz_full     = 6'(rsz);
     #1;
   endtask
 
   task automatic check_code(input string what, input logic [3:0] got, input logic [3:0] expected,
                             input logic [159:0] word, input int index, input int count,
-                            input int depth, input int top_end);
+                            input int depth, input int top_end, input int rsz);
     if (got !== expected)
       $fatal(
           1,
-          "%s: word %h index %0d count %0d depth %0d top_end %0d: code %0d expected %0d",
+          "%s: word %h index %0d count %0d depth %0d top_end %0d rsz %0d: code %0d expected %0d",
           what,
           word,
           index,
           count,
           depth,
           top_end,
+          rsz,
           got,
           expected
       );
     check_count++;
+    if (expected == USP_ERR_ROT) rot_count++;
   endtask
 
   // Both instances against the rule model.
   task automatic check_word(input string what, input logic [159:0] word, input int index,
-                            input int count, input int depth, input int top_end);
-    apply_both(word, index, count, depth, top_end);
+                            input int count, input int depth, input int top_end, input int rsz);
+    apply_both(word, index, count, depth, top_end, rsz);
     check_code({what, " (trimmed)"}, code_trim, rule_model(
-               word, index, count, depth, top_end, USP_LINK_MASK), word, index, count, depth,
-               top_end);
+               word, index, count, depth, top_end, rsz, USP_LINK_MASK), word, index, count, depth,
+               top_end, rsz);
     check_code({what, " (all-ones)"}, code_full, rule_model(
-               word, index, count, depth, top_end, FULL_MASK), word, index, count, depth, top_end);
+               word, index, count, depth, top_end, rsz, FULL_MASK), word, index, count, depth,
+               top_end, rsz);
   endtask
 
   // Directed check with a code written by hand for each mask.
   task automatic check_fixed(input string what, input logic [159:0] word, input int index,
                              input int count, input int depth, input int top_end,
-                             input logic [3:0] exp_trim, input logic [3:0] exp_full);
-    apply_both(word, index, count, depth, top_end);
-    check_code({what, " (trimmed)"}, code_trim, exp_trim, word, index, count, depth, top_end);
-    check_code({what, " (all-ones)"}, code_full, exp_full, word, index, count, depth, top_end);
+                             input logic [3:0] exp_trim, input logic [3:0] exp_full,
+                             input int rsz = 0);
+    apply_both(word, index, count, depth, top_end, rsz);
+    check_code({what, " (trimmed)"}, code_trim, exp_trim, word, index, count, depth, top_end, rsz);
+    check_code({what, " (all-ones)"}, code_full, exp_full, word, index, count, depth, top_end, rsz);
     if (rule_model(
-            word, index, count, depth, top_end, USP_LINK_MASK
+            word, index, count, depth, top_end, rsz, USP_LINK_MASK
         ) != exp_trim || rule_model(
-            word, index, count, depth, top_end, FULL_MASK
+            word, index, count, depth, top_end, rsz, FULL_MASK
         ) != exp_full)
       $fatal(1, "%s: testbench rule model disagrees with the directed code", what);
   endtask
@@ -189,37 +207,42 @@ module tb_validate;
     int           count;
     int           depth;
     int           top_end;
+    int           rsz;
     int           expected;
+    int           rsz_seen [int];
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "cannot open vector file %s", path);
     lines = 0;
     while (!$feof(
         fd
     )) begin
-      fields = $fscanf(fd, "%h %d %d %d %d %d\n", word, index, count, depth, top_end, expected);
-      if (fields == 6) begin
-        apply_both(word, index, count, depth, top_end);
+      fields =
+          $fscanf(fd, "%h %d %d %d %d %d %d\n", word, index, count, depth, top_end, rsz, expected);
+      if (fields == 7) begin
+        apply_both(word, index, count, depth, top_end, rsz);
         check_code(trimmed ? "vector (trimmed)" : "vector (all-ones)",
                    trimmed ? code_trim : code_full, 4'(expected), word, index, count, depth,
-                   top_end);
+                   top_end, rsz);
         // Two independent readings of section 8 must agree, or one of them is wrong.
         if (rule_model(
-                word, index, count, depth, top_end, trimmed ? USP_LINK_MASK : FULL_MASK
+                word, index, count, depth, top_end, rsz, trimmed ? USP_LINK_MASK : FULL_MASK
             ) != 4'(expected))
           $fatal(
               1,
-              "%s: testbench rule model gives %0d, vector %0d, for %h %0d %0d %0d %0d",
+              "%s: testbench rule model gives %0d, vector %0d, for %h %0d %0d %0d %0d rsz %0d",
               path,
               rule_model(
-                  word, index, count, depth, top_end, trimmed ? USP_LINK_MASK : FULL_MASK
+                  word, index, count, depth, top_end, rsz, trimmed ? USP_LINK_MASK : FULL_MASK
               ),
               expected,
               word,
               index,
               count,
               depth,
-              top_end
+              top_end,
+              rsz
           );
+        rsz_seen[rsz] = 1;
         lines++;
       end else if (fields > 0) begin
         $fatal(1, "%s: malformed line after %0d vectors", path, lines);
@@ -232,6 +255,9 @@ module tb_validate;
     end
     $fclose(fd);
     if (lines == 0) $fatal(1, "%s holds no vectors", path);
+    foreach (rsz_classes[index_c])
+      if (!rsz_seen.exists(rsz_classes[index_c]))
+        $fatal(1, "%s: no vector with RSZ %0d", path, rsz_classes[index_c]);
     $display("%s: %0d vectors", path, lines);
   endtask
 
@@ -298,7 +324,14 @@ module tb_validate;
         with_field(word, USP_F_SEQ_LSB, 2, (pick < 10) ? 0 : (pick < 15) ? 1 : (pick < 19) ? 2 : 3);
     word = with_field(word, USP_F_SEQ_LSB + 2, 10, $urandom);
     word = with_field(word, USP_F_SEQ_LSB + 12, 9, $urandom % 24);
-    if ($urandom % 30 == 0) word = with_field(word, 154 + $urandom % 6, 1, 1);
+    pick = $urandom % 4;
+    word = with_field(
+        word,
+        USP_F_ROT_LSB,
+        USP_F_ROT_W,
+        (pick < 2) ? 0 : (pick == 2) ? 1 + $urandom % 4 : $urandom % 32
+    );
+    if ($urandom % 30 == 0) word = with_field(word, USP_F_RSVD_LSB, USP_F_RSVD_W, 1);
     return word;
   endfunction
 
@@ -309,10 +342,14 @@ module tb_validate;
     int            index;
     int            depth;
     int            top_end;
+    int            pick;
+    int            step;
+    int            rsz;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     if (!$value$plusargs("vec_dir=%s", vec_dir)) vec_dir = "build/vectors";
     check_count = 0;
+    rot_count   = 0;
 
     // Reference model vectors, one file per mask.
     run_vectors({vec_dir, "/validate_trimmed.txt"}, 1'b1);
@@ -388,8 +425,38 @@ module tb_validate;
                 USP_ERR_OP);
     check_fixed("OP reserved 159", with_field(160'd0, 159, 1, 1), 2, 10, 0, 0, USP_ERR_OP,
                 USP_ERR_OP);
-    check_fixed("OP reserved 154", with_field(end_word(), 154, 1, 1), 9, 10, 0, 0, USP_ERR_OP,
-                USP_ERR_OP);
+    check_fixed("OP reserved 159 in the last word", with_field(end_word(), USP_F_RSVD_LSB, 1, 1), 9,
+                10, 0, 0, USP_ERR_OP, USP_ERR_OP);
+    // Rotation step: legal below RSZ, ROT at or above it and with no region; after OP, before
+    // WCONF, LOOP and END.
+    for (int rsz = 0; rsz <= USP_RSZ_MAX; rsz++) begin
+      check_fixed("step 0", 160'd0, 2, 10, 0, 0, USP_ERR_NONE, USP_ERR_NONE, rsz);
+      if (rsz > 1)
+        check_fixed("step RSZ-1", with_field(160'd0, USP_F_ROT_LSB, USP_F_ROT_W, rsz - 1), 2, 10, 0,
+                    0, USP_ERR_NONE, USP_ERR_NONE, rsz);
+      if (rsz < 32)
+        check_fixed("step RSZ", with_field(160'd0, USP_F_ROT_LSB, USP_F_ROT_W, rsz == 0 ? 1 : rsz),
+                    2, 10, 0, 0, USP_ERR_ROT, USP_ERR_ROT, rsz);
+      check_fixed("step 31", with_field(160'd0, USP_F_ROT_LSB, USP_F_ROT_W, 31), 2, 10, 0, 0,
+                  (rsz == 32) ? USP_ERR_NONE : USP_ERR_ROT,
+                  (rsz == 32) ? USP_ERR_NONE : USP_ERR_ROT, rsz);
+    end
+    word = with_field(end_word(), USP_F_ROT_LSB, USP_F_ROT_W, 20);
+    check_fixed("ROT in the last word, RSZ 20", word, 9, 10, 0, 0, USP_ERR_ROT, USP_ERR_ROT, 20);
+    check_fixed("step 19 in the last word, RSZ 20", with_field(
+                end_word(), USP_F_ROT_LSB, USP_F_ROT_W, 19), 9, 10, 0, 0, USP_ERR_NONE,
+                USP_ERR_NONE, 20);
+    check_fixed("OP before ROT", with_field(word, USP_F_RSVD_LSB, 1, 1), 9, 10, 0, 0, USP_ERR_OP,
+                USP_ERR_OP, 20);
+    check_fixed("ROT before END", with_field(160'd0, USP_F_ROT_LSB, USP_F_ROT_W, 5), 9, 10, 0, 0,
+                USP_ERR_ROT, USP_ERR_ROT, 0);
+    word = with_field(loop_word(4), USP_F_ROT_LSB, USP_F_ROT_W, 17);
+    word = with_field(word, USP_F_WP_LSB + 0, 3, USP_WSRC_MAC0);
+    word = with_field(word, USP_F_WP_LSB + 3, 6, 7);
+    word = with_field(word, USP_F_WP_LSB + 9, 3, USP_WSRC_MAC1);
+    word = with_field(word, USP_F_WP_LSB + 12, 6, 7);
+    check_fixed("ROT before WCONF and LOOP", word, 2, 10, 0, 0, USP_ERR_ROT, USP_ERR_ROT, 17);
+    check_fixed("WCONF once the step fits", word, 2, 10, 0, 0, USP_ERR_WCONF, USP_ERR_WCONF, 18);
     check_fixed("REG wdst with NONE source", with_field(160'd0, USP_F_WP_LSB + 21, 6, 32), 2, 10, 0,
                 0, USP_ERR_REG, USP_ERR_REG);
     check_fixed("WCONF needs both sources", with_field(
@@ -420,11 +487,17 @@ module tb_validate;
       // Random selects so that the loop end lands near the interesting bounds.
       if ($urandom % 2 == 0)
         word = with_field(word, USP_F_SEQ_LSB + 12, 9, index + $urandom % (count + 3 - index));
-      check_word("random", word, index, count, depth, top_end);
+      // Region size: the edges often, and often just around the step of the word.
+      pick = $urandom % 8;
+      step = int'(word[USP_F_ROT_LSB+:USP_F_ROT_W]);
+      rsz = (pick == 0) ? 0 : (pick == 1) ? 32 : (pick == 2) ? step : (pick == 3) ? step + 1 :
+          (pick == 4) ? 1 : $urandom % 33;
+      if (rsz > USP_RSZ_MAX) rsz = USP_RSZ_MAX;
+      check_word("random", word, index, count, depth, top_end, rsz);
     end
 
-    if (check_count == 0) $fatal(1, "no checks ran");
-    $display("TEST PASSED: validate checks=%0d", check_count);
+    if (check_count == 0 || rot_count == 0) $fatal(1, "no checks ran, or none of rule ROT");
+    $display("TEST PASSED: validate checks=%0d rot=%0d", check_count, rot_count);
     $finish;
   end
 
