@@ -68,7 +68,7 @@ $(COV_DIR)/top/%/sim: $(RTL_SRC) rtl/usp_%.f $(TOP_TB_FILES) $(TOP_SVA_DEPS) \
 	@echo "== coverage build tb_top ($*)"
 	@$(VERILATOR) $(VL_TB_FLAGS) $(COV_FLAGS) --timescale 1ns/1ps -f rtl/usp_$*.f +incdir+tb/top \
 	    +define+USP_TB_SVA $(if $(filter full,$*),+define+USP_TB_FULL) \
-	    tb/checkers/usp_axi_chk.sv $(TOP_TB_FILES) --top-module tb_top \
+	    $(TOP_SVA_CHECKERS) $(TOP_TB_FILES) --top-module tb_top \
 	    -Mdir $(COV_DIR)/top/$*/obj -o ../sim > $(COV_DIR)/top/$*/build.log 2>&1 \
 	    || { tail -40 $(COV_DIR)/top/$*/build.log; echo "coverage tb_top ($*): BUILD FAIL"; exit 1; }
 	@touch $@

@@ -43,6 +43,7 @@ module tb_top;
   logic status_overrun;
   logic status_sat;
   logic status_wr_err;
+  logic status_rd_fault;
   logic [31:0] m_axi_araddr;
   logic [7:0] m_axi_arlen;
   logic [2:0] m_axi_arsize;
@@ -91,6 +92,7 @@ module tb_top;
   logic rd_burst_err;
   logic [31:0] rd_burst_ar_cycle;
   logic [31:0] rd_burst_last_cycle;
+  logic rd_stray_hs;
   logic wr_burst_done;
   logic [31:0] wr_burst_addr;
   logic [511:0] wr_burst_data;
@@ -118,6 +120,7 @@ module tb_top;
       .status_overrun  (status_overrun),
       .status_sat      (status_sat),
       .status_wr_err   (status_wr_err),
+      .status_rd_fault (status_rd_fault),
       .m_axi_araddr    (m_axi_araddr),
       .m_axi_arlen     (m_axi_arlen),
       .m_axi_arsize    (m_axi_arsize),
@@ -206,6 +209,7 @@ module tb_top;
       .rd_burst_err       (rd_burst_err),
       .rd_burst_ar_cycle  (rd_burst_ar_cycle),
       .rd_burst_last_cycle(rd_burst_last_cycle),
+      .rd_stray_hs        (rd_stray_hs),
       .wr_burst_done      (wr_burst_done),
       .wr_burst_addr      (wr_burst_addr),
       .wr_burst_data      (wr_burst_data),
@@ -255,6 +259,7 @@ module tb_top;
       .result_sat         (result_sat),
       .status_sat         (status_sat),
       .status_wr_err      (status_wr_err),
+      .status_rd_fault    (status_rd_fault),
       .rd_burst_done      (rd_burst_done),
       .rd_burst_is_fetch  (rd_burst_is_fetch),
       .rd_burst_err       (rd_burst_err),
@@ -265,7 +270,10 @@ module tb_top;
       .wr_burst_done      (wr_burst_done),
       .wr_burst_addr      (wr_burst_addr),
       .wr_burst_data      (wr_burst_data),
-      .b_err_hs           (b_err_hs)
+      .b_err_hs           (b_err_hs),
+      .w_hs               (m_axi_wvalid && m_axi_wready),
+      .b_hs               (m_axi_bvalid && m_axi_bready),
+      .rd_stray_hs        (rd_stray_hs)
   );
 
   // ------------------------------------------------------------ test parameters
@@ -544,7 +552,7 @@ module tb_top;
     check(
         {result_valid, result_frame_bad, result_channel, result_sat, status_ready,
            status_busy, status_err_code, status_err_index, status_overrun, status_sat,
-           status_wr_err} == 0,
+           status_wr_err, status_rd_fault} == 0,
         "status or result pin not 0 in reset");
     check(
         {m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst, m_axi_arid, m_axi_arlock,
@@ -591,6 +599,10 @@ module tb_top;
         "tb_top: ticks %0d accepted, %0d dropped, %0d ignored; interval min %0d max %0d (L %0d)",
         u_imon.interval_count, u_imon.dropped, u_imon.ignored, u_imon.int_min, u_imon.int_max,
         case_latency);
+    $display(
+        "tb_top: drains %0d late, %0d dropped (later-frame samples %0d, leading old beats up to %0d); %0d stray R beats, %0d cut read bursts",
+        u_sb.late_drains, u_sb.dropped_drains, u_sb.late_new_halves, u_sb.late_prefix_max,
+        u_mem.strays_sent, u_mem.cut_bursts);
     if (total <= 0) $fatal(1, "tb_top: no checks ran");
     $display("TEST PASSED: %s checks=%0d", test_name, total);
     $finish;
@@ -851,6 +863,14 @@ module tb_top;
     integer attempt;
     integer waited;
     integer ar_at_error;
+    // An illegal rotation field in the last word: ROT at index N-1 on either mask.
+    if (test_name == "bad_rot_last")
+      check(case_err_code == int'(USP_ERR_ROT) && case_err_index == prog_count - 1, $sformatf(
+            "bad_rot_last case gives code %0d index %0d, expected ROT at %0d",
+            case_err_code,
+            case_err_index,
+            prog_count - 1
+            ));
     for (attempt = 0; attempt < 2; attempt = attempt + 1) begin
       enable_on();
       wait_error(waited);
@@ -876,6 +896,184 @@ module tb_top;
       check(status_err_code == case_err_code[3:0], "error code not held after enable fell");
       check(!status_ready && !status_busy, "engine not idle after enable fell in ERROR");
     end
+  endtask
+
+  // Every spectrum slot holds the last burst that landed there, or the fill pattern.
+  task automatic check_slots();
+    integer ch;
+    integer i;
+    integer word;
+    logic [31:0] want;
+    for (ch = 0; ch < case_channels; ch = ch + 1) begin
+      for (i = 0; i < 16; i = i + 1) begin
+        word = {2'b00, out_base[31:2]} + ch * stride[31:2] + i;
+        want = u_sb.slot_known[ch] ? u_sb.slot_data[ch][32*i+:32] :
+            {16'hBAD0 ^ seed[15:0], word[15:0]};
+        check(u_mem.mem[word] == want, $sformatf(
+              "spectrum slot of channel %0d word %0d holds 0x%08h, expected 0x%08h",
+              ch,
+              i,
+              u_mem.mem[word],
+              want
+              ));
+      end
+    end
+  endtask
+
+  // Early RLAST on a frame fetch, after which the slave sends no more beats of that burst: that
+  // frame is bad and on time, the next good. The same on the frame-0 fetch with enable falling
+  // at once: STOPPING ends (the burst is over at its RLAST). A new enable loads and runs.
+  task automatic scen_rlast_enable();
+    u_mem.clear_injections();
+    u_mem.fetch_err_kind[3] = 7;
+    u_mem.fetch_err_beat[3] = rand_range(0, 14);
+    enable_on();
+    wait_ready();
+    run_ticks(ticks, rand_range(300, 400));
+    stop_engine();
+    check(u_sb.bad_results == 1, $sformatf("%0d bad frames, 1 expected", u_sb.bad_results));
+    check(u_mem.cut_bursts == 1, "the fetch was not cut");
+    // the frame-0 fetch cut while enable falls in ARMED
+    u_mem.clear_injections();
+    u_mem.fetch_err_kind[0] = 7;
+    u_mem.fetch_err_beat[0] = rand_range(4, 14);
+    enable_on();
+    wait_ready();
+    enable <= 1'b0;
+    cycles(2);
+    check(u_mem.rd_active && u_mem.fetch_count == 1, "frame-0 fetch not in flight at enable fall");
+    stop_engine();
+    check(u_mem.cut_bursts == 2, "the frame-0 fetch was not cut");
+    check(u_imon.interval_count == 0, "a frame ran after enable fell in ARMED");
+    // a new enable loads and runs good frames
+    u_mem.clear_injections();
+    enable_on();
+    wait_ready();
+    run_ticks(ticks, rand_range(300, 400));
+    stop_engine();
+    check(u_sb.bad_results == 1, "a frame went bad after the restart");
+    check_slots();
+  endtask
+
+  // Stray R beats while no read burst is outstanding, in frames and in IDLE: status_rd_fault
+  // set and held, frames bit-exact; cleared when the next enable leaves IDLE.
+  task automatic scen_stray_beat();
+    integer waited;
+    integer frame;
+    integer sent;
+    enable_on();
+    wait_ready();
+    u_tick.period_min = case_latency;
+    u_tick.period_max = case_latency + period_extra;
+    u_tick.start(tb_cycle + rand_range(300, 400), ticks);
+    sent = 0;
+    for (frame = 1; frame < ticks; frame = frame + 3) begin
+      // inside frame `frame`, well after its prefetch and before the next tick
+      while (!(u_imon.running && u_imon.accepted == frame + 1)) @(posedge clk);
+      while (tb_cycle < u_imon.run_tick + 300 + (frame % 4) * 40) @(posedge clk);
+      check(!u_mem.rd_active && !m_axi_arvalid, "read traffic where a stray beat goes");
+      u_mem.stray_pending = 1 + frame % 3;
+      sent = sent + 1 + frame % 3;
+      waited = 0;
+      while (u_mem.stray_pending != 0) begin
+        if (waited > 50) $fatal(1, "tb_top: stray beat not taken");
+        waited = waited + 1;
+        @(posedge clk);
+      end
+      cycles(6);
+      check(status_rd_fault, "status_rd_fault not set by a stray beat");
+    end
+    waited = 0;
+    while (!u_tick.done()) begin
+      if (waited > ticks * (case_latency + period_extra + 10) + 500)
+        $fatal(1, "tb_top: tick schedule did not finish");
+      waited = waited + 1;
+      @(posedge clk);
+    end
+    wait_drained();
+    stop_engine();
+    check(status_rd_fault, "status_rd_fault not held in IDLE");
+    check(u_sb.bad_results == 0, "a frame went bad around stray beats");
+    u_sb.final_check();
+    // a stray beat in IDLE, then enable clears the flag
+    enable <= 1'b0;
+    cycles(20);
+    u_mem.stray_pending = 2;
+    sent = sent + 2;
+    cycles(40);
+    check(u_mem.stray_pending == 0, "stray beats not taken in IDLE");
+    check(status_rd_fault, "status_rd_fault not set by a stray beat in IDLE");
+    enable_on();
+    cycles(10);
+    check(!status_rd_fault, "status_rd_fault not cleared on leaving IDLE");
+    wait_ready();
+    run_ticks(4, rand_range(300, 400));
+    stop_engine();
+    check(!status_rd_fault, "status_rd_fault set without a stray beat");
+    check(u_mem.strays_sent == sent, $sformatf(
+          "%0d stray beats sent, %0d placed", u_mem.strays_sent, sent));
+    check_slots();
+  endtask
+
+  // A drain stalled on W (and its B delayed) past the tick that gives its bank to frame n + 2:
+  // late, status_wr_err set; each sample written is frame n's or frame n + 2's; the queued drain
+  // behind it still lands and nothing is dropped.
+  task automatic scen_late_drain();
+    u_mem.clear_injections();
+    u_mem.w_stall_burst = 2;
+    u_mem.w_stall_tick = 4;
+    u_mem.w_stall_ofs = 2;  // released before frame 4's first store (section 12: T + 36)
+    u_mem.b_delay_burst = 2;
+    u_mem.b_delay_cycles = 60;
+    u_sb.late_prefix = 1'b1;
+    enable_on();
+    wait_ready();
+    run_ticks(ticks, rand_range(300, 400));
+    stop_engine();
+    u_mem.clear_injections();
+    u_sb.late_prefix = 1'b0;
+    check(u_mem.w_stall_cycles > 0, "the W stall did not happen");
+    check(u_sb.late_drains == 1 && u_sb.dropped_drains == 0, $sformatf(
+          "%0d late and %0d dropped drains, expected 1 and 0", u_sb.late_drains, u_sb.dropped_drains
+          ));
+    check(u_sb.late_new_halves == 0 && u_sb.late_prefix_max == 16,
+          "the late drain wrote samples of the later frame");
+    check(status_wr_err, "status_wr_err not set by the late drain");
+    check(u_sb.bad_results == 0, "a frame went bad around the late drain");
+    check_slots();
+  endtask
+
+  // A drain stalled on W through the whole of frame n + 2: late at its tick, and frame n + 2's
+  // request finds one drain active and one queued and is dropped. The stalled drain writes its
+  // beats read before the stall (frame n) and then frame n + 2's; frame n + 2's own slot keeps
+  // what it held. The tick after is missing so that the queue drains before the next frame.
+  task automatic scen_drain_queue();
+    u_mem.clear_injections();
+    u_mem.w_stall_burst = 2;
+    u_mem.w_stall_tick = 4;
+    u_mem.w_stall_ofs = case_latency + 100;
+    u_mem.b_delay_burst = 2;
+    u_mem.b_delay_cycles = 40;
+    u_sb.late_prefix = 1'b1;
+    u_tick.clear_mods();
+    u_tick.missing[5] = 1'b1;
+    enable_on();
+    wait_ready();
+    run_ticks(ticks, rand_range(300, 400));
+    stop_engine();
+    u_mem.clear_injections();
+    u_tick.clear_mods();
+    u_sb.late_prefix = 1'b0;
+    check(u_mem.w_stall_cycles > case_latency, "the W stall did not span the later frame");
+    check(u_sb.late_drains == 1 && u_sb.dropped_drains == 1, $sformatf(
+          "%0d late and %0d dropped drains, expected 1 and 1", u_sb.late_drains, u_sb.dropped_drains
+          ));
+    check(u_sb.late_new_halves > 0, "the stalled drain wrote nothing of the later frame");
+    check(status_wr_err, "status_wr_err not set by the late and dropped drains");
+    check(u_sb.spectra == u_imon.interval_count - 1, $sformatf(
+          "%0d spectra written for %0d frames, one dropped", u_sb.spectra, u_imon.interval_count));
+    check(u_sb.bad_results == 0, "a frame went bad around the drain queue");
+    check_slots();
   endtask
 
   // ------------------------------------------------------------ main
@@ -926,8 +1124,12 @@ module tb_top;
     apply_cfg(case_channels);
     set_bus_timing();
 `ifdef USP_TB_SVA
-    u_dut.u_top_inv_chk.prog_count  = prog_count;
+    u_dut.u_top_inv_chk.prog_count = prog_count;
     u_dut.u_top_inv_chk.exp_latency = case_latency;
+    // stray R beats are sent on purpose (also the rest of a burst after an early RLAST)
+    u_dut.u_axi_chk.stray_ok = (test_name == "stray_beat" || test_name == "dct_rd_err");
+    // stores meet a drain still open in the late-drain tests
+    u_dut.u_top_inv_chk.late_drain_ok = (test_name == "late_drain" || test_name == "drain_queue");
 `endif
     $display("tb_top: test %s, %s mask, seed %0d, prog 0x%08h in 0x%08h out 0x%08h stride 0x%0h",
              test_name, mask_name, seed, prog_base, in_base, out_base, stride);
@@ -950,6 +1152,10 @@ module tb_top;
     else if (test_name == "dct_reset") scen_reset();
     else if (test_name == "dct_enable") scen_enable();
     else if (test_name == "cfg_err") scen_cfg_err();
+    else if (test_name == "rlast_enable") scen_rlast_enable();
+    else if (test_name == "stray_beat") scen_stray_beat();
+    else if (test_name == "late_drain") scen_late_drain();
+    else if (test_name == "drain_queue") scen_drain_queue();
     else scen_frames();
     u_sb.final_check();
     finish_pass();

@@ -21,6 +21,12 @@ module usp_top_cover (
     input logic [ 3:0] status_err_code,
     input logic        status_overrun,
     input logic        status_wr_err,
+    input logic        status_rd_fault,
+    input logic        axrd_stray,
+    input logic        ctrl_seq_start,
+    input logic        ctrl_obank_sel,
+    input logic        ctrl_drain_start,
+    input logic [ 1:0] axwr_bank_busy,
     input logic [31:0] m_axi_araddr,
     input logic [ 7:0] m_axi_arlen,
     input logic        m_axi_arvalid,
@@ -192,6 +198,9 @@ module usp_top_cover (
   c_err_end :
   cover property (@(posedge clk) disable iff (!rsync_rst_n)
       ctrl_state == USP_ST_ERROR && status_err_code == USP_ERR_END);
+  c_err_rot :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n)
+      ctrl_state == USP_ST_ERROR && status_err_code == USP_ERR_ROT);
   c_err_held_after_fall :
   cover property (@(posedge clk) disable iff (!rsync_rst_n)
       ctrl_state == USP_ST_IDLE && !enable && status_err_code != USP_ERR_NONE);
@@ -224,6 +233,21 @@ module usp_top_cover (
   cover property (@(posedge clk) disable iff (!rsync_rst_n) ctrl_state == USP_ST_CONFIG && $fell(
       status_overrun
   ));
+
+  // ------------------------------------------------------------ stray beats, drains (6.8, 9)
+  c_stray_beat :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n) axrd_stray);
+  c_rd_fault_set :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n) $rose(status_rd_fault));
+  c_rd_fault_cleared_on_config :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n) ctrl_state == USP_ST_CONFIG && $fell(
+      status_rd_fault
+  ));
+  c_late_drain :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n)
+      ctrl_seq_start && axwr_bank_busy[ctrl_obank_sel]);
+  c_drain_third :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n) ctrl_drain_start && &axwr_bank_busy);
 
   // ------------------------------------------------------------ reset in operation
   c_reset_in_load :

@@ -1,6 +1,7 @@
 // Bound checkers of the top-level test that only the Verilator build compiles: the AXI4 master
-// checker on the usp_top pins, and engine invariants on the usp_top unit wiring (bank roles,
-// fixed interval, distinct write-port destinations, PC inside the program).
+// checker on the usp_top pins, the rotating-base checker on usp_rot, and engine invariants on the
+// usp_top unit wiring (bank roles, fixed interval, distinct write-port destinations, PC inside
+// the program).
 module usp_top_inv_chk (
     input logic        clk,
     input logic        rst_n,
@@ -106,6 +107,8 @@ module usp_top_inv_chk (
 endmodule
 
 bind usp_top usp_axi_chk u_axi_chk (.*);
+
+bind usp_rot usp_rot_chk u_rot_chk (.*);
 
 bind usp_top usp_top_inv_chk u_top_inv_chk (
     .clk               (clk),

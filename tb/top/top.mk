@@ -8,7 +8,8 @@ TOP_LIST     := tb/top/tests.txt
 TOP_CASES    := $(shell sed -e 's/\#.*//' $(TOP_LIST) 2>/dev/null | awk 'NF{print $$2}' | sort -u)
 TOP_TB_FILES := tb/top/usp_axi_mem.sv tb/top/usp_sensor.sv tb/top/usp_tick_gen.sv \
                 tb/top/usp_scoreboard.sv tb/top/usp_interval_mon.sv tb/top/tb_top.sv
-TOP_SVA_DEPS := tb/top/tb_top_sva.sv tb/checkers/usp_axi_chk.sv
+TOP_SVA_CHECKERS := tb/checkers/usp_axi_chk.sv tb/checkers/usp_rot_chk.sv
+TOP_SVA_DEPS := tb/top/tb_top_sva.sv $(TOP_SVA_CHECKERS)
 TOP_ICARUS_TESTS := dct_main dct_budget dct_reset bad_reg
 TOP_ICARUS_CMP := dct_main
 TOP_RUNS     := $(foreach m,$(MASKS),$(foreach t,$(TOP_TESTS),top-run/$(m)/$(t)))
@@ -45,7 +46,7 @@ $(TOP_BUILD)/%/sim: $(RTL_SRC) rtl/usp_%.f $(TOP_TB_FILES) $(TOP_SVA_DEPS) tb/to
 	@echo "== verilator tb_top ($*)"
 	@$(VERILATOR) $(VL_TB_FLAGS) --timescale 1ns/1ps -f rtl/usp_$*.f +incdir+tb/top \
 	    +define+USP_TB_SVA $(if $(filter full,$*),+define+USP_TB_FULL) \
-	    tb/checkers/usp_axi_chk.sv $(TOP_TB_FILES) --top-module tb_top \
+	    $(TOP_SVA_CHECKERS) $(TOP_TB_FILES) --top-module tb_top \
 	    -Mdir $(TOP_BUILD)/$*/obj -o ../sim > $(TOP_BUILD)/$*/build.log 2>&1 \
 	    || { tail -40 $(TOP_BUILD)/$*/build.log; echo "tb_top ($*): BUILD FAIL"; exit 1; }
 

@@ -1,7 +1,9 @@
 // AXI4 memory slave model for the usp_top testbench: a word array with programmable first-beat
-// latency, per-beat waits, random ready, per-burst injected errors and exact placement of the
-// last beat of a frame fetch against the read budget. Checks the master side of the bus rules
-// (specification section 10) so that the Icarus build, which has no bound checkers, checks too.
+// latency, per-beat waits, random ready, per-burst injected errors (an early RLAST that ends the
+// burst or that the rest of the burst follows anyway), stray R beats, exact placement of the last
+// beat of a frame fetch against the read budget, a W stall and a B delay on chosen write bursts.
+// Checks the master side of the bus rules (specification section 10) so that the Icarus build,
+// which has no bound checkers, checks too.
 module usp_axi_mem #(
     parameter integer WORDS = 65536,
     parameter integer MAX_BURSTS = 4096
@@ -63,6 +65,8 @@ module usp_axi_mem #(
     output logic         rd_burst_err,
     output logic [ 31:0] rd_burst_ar_cycle,
     output logic [ 31:0] rd_burst_last_cycle,
+    // an R beat taken while the master has no burst outstanding (stray, or after an early RLAST)
+    output logic         rd_stray_hs,
     // completed write bursts (all W beats and AW received)
     output logic         wr_burst_done,
     output logic [ 31:0] wr_burst_addr,
@@ -80,6 +84,7 @@ module usp_axi_mem #(
   localparam integer ERR_BAD_ID = 4;
   localparam integer ERR_LAST_EARLY = 5;
   localparam integer ERR_LAST_MISSING = 6;
+  localparam integer ERR_LAST_CUT = 7;  // early RLAST, and the slave sends no more of the burst
 
   logic [31:0] mem[0:WORDS-1];
 
@@ -100,6 +105,15 @@ module usp_axi_mem #(
   integer fetch_late_ofs[0:MAX_BURSTS-1];  // last beat at T(prev tick) + ofs; 0 = normal
   integer load_err_kind[0:MAX_BURSTS-1];
   integer write_err_kind[0:MAX_BURSTS-1];  // 1 SLVERR, 2 DECERR, 3 EXOKAY, 4 BID
+  // W stall: WREADY low for write burst w_stall_burst until w_stall_ofs cycles after accepted
+  // tick w_stall_tick; B delay: the B of write burst b_delay_burst comes b_delay_cycles later.
+  integer w_stall_burst;
+  integer w_stall_tick;
+  integer w_stall_ofs;
+  integer b_delay_burst;
+  integer b_delay_cycles;
+  // stray R beats to send while no read burst is outstanding (ARREADY low meanwhile)
+  integer stray_pending;
 
   // ------------------------------------------------------------ counters since restart
   integer fetch_count;
@@ -110,6 +124,9 @@ module usp_axi_mem #(
   integer load_next_addr;  // loader reads the image in order
   integer total_ar;
   integer late_placed;
+  integer strays_sent;  // R beats the master must take as stray
+  integer cut_bursts;  // read bursts ended by an early RLAST
+  integer w_stall_cycles;  // cycles WREADY was held low by the stall
   integer checks;
 
   // ------------------------------------------------------------ read state
@@ -125,6 +142,8 @@ module usp_axi_mem #(
   integer rd_target;
   logic rd_any_err;
   integer rd_ar_cycle;
+  logic rd_tail;  // the master ended this burst at an early RLAST: the rest are stray beats
+  logic stray_on_bus;
   // AR stability
   logic ar_waiting;
   logic [56:0] ar_saved;
@@ -168,6 +187,11 @@ module usp_axi_mem #(
       load_err_kind[i]  = ERR_NONE;
       write_err_kind[i] = ERR_NONE;
     end
+    w_stall_burst  = -1;
+    w_stall_tick   = 0;
+    w_stall_ofs    = 0;
+    b_delay_burst  = -1;
+    b_delay_cycles = 0;
   endtask
 
   // New engine run (reset or enable rise): burst and tick numbering start again.
@@ -202,6 +226,10 @@ module usp_axi_mem #(
     img_hi = 0;
     total_ar = 0;
     late_placed = 0;
+    strays_sent = 0;
+    cut_bursts = 0;
+    w_stall_cycles = 0;
+    stray_pending = 0;
     checks = 0;
     clear_injections();
     restart();
@@ -235,8 +263,9 @@ module usp_axi_mem #(
 
   // ------------------------------------------------------------ read channel
   always @(posedge clk or negedge rst_n) begin : read_channel
-    logic   rv;
-    logic   accepted_last;
+    logic rv;
+    logic accepted_last;
+    logic [31:0] stray_bits;
     integer i;
     if (!rst_n) begin
       m_axi_arready <= 1'b0;
@@ -251,7 +280,11 @@ module usp_axi_mem #(
       rd_burst_err <= 1'b0;
       rd_burst_ar_cycle <= 32'd0;
       rd_burst_last_cycle <= 32'd0;
-      rd_active  = 1'b0;
+      rd_stray_hs <= 1'b0;
+      rd_active = 1'b0;
+      rd_tail = 1'b0;
+      stray_on_bus = 1'b0;
+      stray_pending = 0;
       ar_waiting = 1'b0;
       restart();
     end else begin
@@ -264,6 +297,7 @@ module usp_axi_mem #(
       end
       rv = m_axi_rvalid;
       rd_burst_done <= 1'b0;
+      rd_stray_hs   <= 1'b0;
       accepted_last = 1'b0;
       // AR payload must hold while ARVALID waits for ARREADY
       if (ar_waiting) begin
@@ -284,10 +318,21 @@ module usp_axi_mem #(
         m_axi_arprot
       };
       // R beat handshake
-      if (rv && m_axi_rready) begin
+      if (rv && m_axi_rready && stray_on_bus) begin
+        rv = 1'b0;
+        stray_on_bus = 1'b0;
+        stray_pending = stray_pending - 1;
+        strays_sent = strays_sent + 1;
+        rd_stray_hs <= 1'b1;
+      end else if (rv && m_axi_rready) begin
         if (!rd_active) $fatal(1, "usp_axi_mem: R beat without a burst");
         rv = 1'b0;
-        if (rd_beat == rd_len) begin
+        if (rd_tail) begin
+          strays_sent = strays_sent + 1;
+          rd_stray_hs <= 1'b1;
+        end
+        if (rd_beat == rd_len || (m_axi_rlast && rd_kind == ERR_LAST_CUT)) begin
+          if (rd_beat != rd_len) cut_bursts = cut_bursts + 1;
           if (rd_target >= 0 && tb_cycle != rd_target)
             $fatal(
                 1,
@@ -304,8 +349,11 @@ module usp_axi_mem #(
           rd_burst_ar_cycle <= rd_ar_cycle;
           rd_burst_last_cycle <= tb_cycle;
           rd_active = 1'b0;
+          rd_tail = 1'b0;
           accepted_last = 1'b1;
         end else begin
+          // After an early RLAST the master has ended the burst (specification 6.8).
+          if (m_axi_rlast) rd_tail = 1'b1;
           rd_beat = rd_beat + 1;
           rd_wait = rand_range(beat_wait_min, beat_wait_max);
         end
@@ -314,6 +362,7 @@ module usp_axi_mem #(
       // beat is allowed)
       if (m_axi_arvalid && m_axi_arready) begin
         if (rd_active) $fatal(1, "usp_axi_mem: second read burst while one is outstanding");
+        if (stray_on_bus) $fatal(1, "usp_axi_mem: AR taken while a stray beat is on the bus");
         check_addr_attr(m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst, m_axi_arid,
                         m_axi_arlock, m_axi_arcache, m_axi_arprot, 1'b1);
         void'(word_index(m_axi_araddr + {22'd0, m_axi_arlen, 2'b00}));
@@ -326,6 +375,7 @@ module usp_axi_mem #(
         rd_any_err = 1'b0;
         rd_ar_cycle = tb_cycle;
         rd_target = -1;
+        rd_tail = 1'b0;
         rd_fetch = !(m_axi_araddr >= img_lo && m_axi_araddr < img_hi);
         if (rd_fetch) begin
           if (m_axi_arlen != 8'd15 || m_axi_araddr[5:0] != 6'd0)
@@ -356,6 +406,16 @@ module usp_axi_mem #(
           load_count = load_count + 1;
         end
       end
+      // a stray beat while no burst is outstanding, with random payload
+      if (!rd_active && !rv && stray_pending > 0) begin
+        stray_bits = $urandom;
+        rv = 1'b1;
+        stray_on_bus = 1'b1;
+        m_axi_rdata <= $urandom;
+        m_axi_rresp <= stray_bits[1:0];
+        m_axi_rid   <= (stray_bits[9:8] == 2'd0) ? stray_bits[7:4] : 4'd0;
+        m_axi_rlast <= stray_bits[12];
+      end
       // present the next beat
       if (rd_active && !rv) begin
         if (rd_beat == rd_len && rd_target >= 0) begin
@@ -380,7 +440,7 @@ module usp_axi_mem #(
               ERR_DECERR: m_axi_rresp <= USP_AXI_RESP_DECERR;
               ERR_EXOKAY: m_axi_rresp <= USP_AXI_RESP_EXOKAY;
               ERR_BAD_ID: m_axi_rid <= 4'd1;
-              ERR_LAST_EARLY: m_axi_rlast <= 1'b1;
+              ERR_LAST_EARLY, ERR_LAST_CUT: m_axi_rlast <= 1'b1;
               default: ;
             endcase
             if (rd_kind != ERR_NONE && rd_kind != ERR_LAST_MISSING) rd_any_err = 1'b1;
@@ -392,7 +452,7 @@ module usp_axi_mem #(
         end
       end
       m_axi_rvalid  <= rv;
-      m_axi_arready <= rand_pct(ar_ready_pct);
+      m_axi_arready <= rand_pct(ar_ready_pct) && stray_pending == 0;
     end
   end
 
@@ -483,7 +543,8 @@ module usp_axi_mem #(
         wr_burst_data <= w_buf;
         b_sched = 1'b1;
         b_wait  = rand_range(b_lat_min, b_lat_max);
-        b_kind  = write_err_kind[write_count];
+        if (write_count == b_delay_burst) b_wait = b_wait + b_delay_cycles;
+        b_kind = write_err_kind[write_count];
       end else if (b_sched && !bv) begin
         if (b_wait > 0) begin
           b_wait = b_wait - 1;
@@ -500,13 +561,19 @@ module usp_axi_mem #(
       end
       m_axi_bvalid  <= bv;
       m_axi_awready <= rand_pct(aw_ready_pct);
-      m_axi_wready  <= rand_pct(w_ready_pct);
+      if (write_count == w_stall_burst &&
+          !(tick_count > w_stall_tick && tb_cycle + 1 >= tick_pos[w_stall_tick] + w_stall_ofs)) begin
+        m_axi_wready <= 1'b0;
+        w_stall_cycles = w_stall_cycles + 1;
+      end else begin
+        m_axi_wready <= rand_pct(w_ready_pct);
+      end
     end
   end
 
   // nothing outstanding on either channel
   function automatic logic idle();
-    idle = !rd_active && !aw_got && w_count == 0 && !b_sched;
+    idle = !rd_active && !stray_on_bus && !aw_got && w_count == 0 && !b_sched;
   endfunction
 
 endmodule
