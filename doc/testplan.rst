@@ -24,11 +24,16 @@ component                role
                          +wait_max]`` (fixed when min = max), random ARREADY, AWREADY, WREADY
                          (``+ready_pct``), random B latency, W accepted before or after AW.
                          Errors injected per burst number: SLVERR, DECERR, EXOKAY, RID or BID
-                         not 0, RLAST early or missing. Places the last R beat of a chosen frame
-                         fetch at exactly T + 256 or T + 257. Checks the master side of section
-                         10: attributes, alignment, 4 KB, burst length, one outstanding burst
-                         per direction, VALID held and payload stable, WSTRB, WLAST, and that the
-                         loader reads the image in order, exactly once, without reading past it.
+                         not 0, RLAST missing, RLAST early with the rest of the burst sent anyway
+                         (stray beats to the master) or with the burst ended there (no more
+                         beats). Stray R beats while no read burst is outstanding (ARREADY held
+                         low meanwhile). A W stall on a chosen write burst until a set cycle after
+                         a chosen accepted tick, and a B delay on a chosen write burst. Places the
+                         last R beat of a chosen frame fetch at exactly T + 256 or T + 257.
+                         Checks the master side of section 10: attributes, alignment, 4 KB, burst
+                         length, one outstanding burst per direction, VALID held and payload
+                         stable, WSTRB, WLAST, and that the loader reads the image in order,
+                         exactly once, without reading past it.
 ``usp_sensor``           Fills slot ``cfg_in_base + c * stride`` with frame k of channel c and
                          refills it only after the engine's fetch of it completed, so the k-th
                          fetch of channel c sees frame k mod F; stride 0 (all slots alias) too.
@@ -44,9 +49,17 @@ component                role
 ``usp_scoreboard``       Result n is channel n mod C, frame (n div C) mod F. Judges its fetch
                          (error beat, last beat after T + 256 or after the next accepted tick)
                          and checks ``result_frame_bad``, ``result_channel``, ``result_sat``
-                         (flags.hex), sticky ``status_sat`` and ``status_wr_err``. Each result
-                         must be written exactly once, in order, to ``cfg_out_base + c * stride``
-                         with the expect.hex words, all zero when bad.
+                         (flags.hex), sticky ``status_sat``, ``status_wr_err`` and
+                         ``status_rd_fault`` (set by every stray R beat the memory sends). Each
+                         result must be written exactly once, in order, to ``cfg_out_base + c *
+                         stride`` with the expect.hex words, all zero when bad, unless its drain
+                         request found one drain active and one queued (dropped: never written).
+                         Drain model of sections 6.9 and 9: a drain still open at the tick that
+                         gives its bank to frame n + 2 is late; each sample it writes is frame
+                         n's or frame n + 2's value (zero if bad), and in the drain tests the
+                         beats of frame n form a prefix, those of frame n + 2 the rest. A request
+                         or a tick that meets a drain in its last beat or waiting only for its B,
+                         where the specification leaves the outcome open, stops the test.
 ``tb_top_sva.sv``        Verilator only: binds ``usp_axi_chk`` to the ``usp_top`` pins and
                          ``usp_top_inv_chk`` to its unit wiring (section 4 below).
 watchdog                 ``+max_cycles`` (default 3,000,000) and a timeout on every wait.
@@ -69,8 +82,9 @@ dct_main        dct_main         8 channels, 72 frames, up to 16 cycles before t
 dct_main_s2     dct_main         24 frames, stride 0x1040, image at 0x7FF0, ready 80 %
 dct_minus1      dct_minus1       all-minus-one frames (X[0] = -32767), stride 0
 dct_one_ch      dct_one_ch       1 channel, zero-wait bus, period exactly L
-fir_main        fir_main         FIR, 56 frames, saturating frames: ``result_sat`` per frame
-                                 and sticky ``status_sat``
+fir_main        fir_main         FIR (rotating 16-tap loop, RSZ 20), 56 frames, interval equal
+                                 to case.txt's L in every frame, saturating frames:
+                                 ``result_sat`` per frame and sticky ``status_sat``
 dct_ticks       dct_main         period exactly L; ticks one cycle early (T+L-1), two early,
                                  L/2 early, an extra edge at L/3 and 2 cycles after a tick,
                                  two missing ticks: 6 dropped, overrun set and held, every
@@ -101,6 +115,26 @@ bad_reg         bad_reg          REG at the model's index
 bad_unit        bad_unit         UNIT at the model's index
 bad_header      bad_header       HEADER, index 0
 bad_end         bad_end          END at the model's index
+bad_rot_last    bad_rot_last     ROT at index N-1 (the case itself is checked to say so), on
+                                 both masks
+rlast_enable    dct_main         early RLAST on fetch 3 ending the burst (no more beats): that
+                                 frame bad, zero and on time, the next good; early RLAST on the
+                                 frame-0 fetch with enable falling in ARMED while it is in
+                                 flight: STOPPING reaches IDLE; a new enable loads and runs 8
+                                 good frames; spectrum slots compared word by word
+stray_beat      dct_main         1 to 3 stray R beats in frames 1, 4, 7, 10 (after the prefetch,
+                                 before the next tick) and 2 in IDLE: ``status_rd_fault`` set
+                                 and held, frames bit-exact, flag cleared by the next enable,
+                                 4 more frames without it
+late_drain      dct_main         W stall on drain 2 until 2 cycles after tick 4 (bus ready
+                                 100 %), its B delayed by 60: late drain, ``status_wr_err`` set,
+                                 nothing dropped, drain 2 written whole before frame 4's first
+                                 store; slots compared word by word
+drain_queue     dct_main         W stall on drain 2 until tick 4 + L + 100, its B delayed by 40,
+                                 tick 5 missing: drain 2 late, result 4's request dropped (one
+                                 active, one queued), drain 2 writes its pre-stall beats of
+                                 frame 2 then frame 4's; ``status_wr_err`` set; frame 4's slot
+                                 keeps its old contents (word by word)
 ==============  ===============  ===========================================================
 
 The bad-image tests check, twice (enable re-rise included): the code and index that case.txt
@@ -125,12 +159,20 @@ ticks ignored outside ARMED/RUN                             dct_main (LOAD), dct
                                                             (IDLE), cfg_err and bad_* (ERROR)
 read budget edge, T+256 good, T+257 bad                     dct_budget
 fetch bus errors: RRESP, RID, RLAST                         dct_rd_err
+read burst ends at an early RLAST (section 6.8); STOPPING    rlast_enable
+ends after a burst the slave cut
+stray R beats, sticky status_rd_fault (sections 3, 6.8)     stray_beat, dct_rd_err (the rest
+                                                            of a burst after an early RLAST)
+late drain, sticky status_wr_err (section 9)                late_drain, drain_queue
+third drain request dropped (section 6.9)                   drain_queue
+ROT (sections 4.10, 8)                                      bad_rot_last
 bad frame reads zero, result zero, next frame good          dct_budget, dct_rd_err
 spectrum write errors, sticky status_wr_err                 dct_wr_err
 loader: in-order bursts, 4 KB split, exact image            every loading test
 LOAD_BUS                                                    dct_load_err
-HEADER, REG, UNIT, LINK, END (section 8)                    bad_header, bad_reg, bad_unit,
-                                                            bad_link_last, bad_end
+HEADER, REG, UNIT, LINK, END, ROT (section 8)               bad_header, bad_reg, bad_unit,
+                                                            bad_link_last, bad_end,
+                                                            bad_rot_last
 CFG                                                         cfg_err
 error code held until the next enable rise                  dct_load_err, cfg_err, bad_*
 enable fall in RUN, ARMED, LOAD; re-rise reload             dct_enable
@@ -148,7 +190,11 @@ trimmed and full builds identical (section 4.9)             top-cmp on every com
 into the fill bank; no ALU store into an output bank whose drain is active or queued; two enabled
 write ports never name one register; ``seq_pc_d`` below the image's N while valid; legal
 controller state; ``ctrl_seq_start`` to ``result_valid`` equal in every frame and equal to L - 1;
-``result_valid`` one cycle. ``usp_axi_chk`` covers the AXI handshakes of section 10.
+``result_valid`` one cycle. ``usp_axi_chk`` covers the AXI handshakes of section 10 (a read
+burst ends at its first RLAST or its expected count; RVALID without a burst is allowed only in
+the tests that send stray beats on purpose). ``usp_rot_chk`` on ``usp_rot``: with an instruction
+in D the base lies in the region (0 with rotation off), the seven codes map as one permutation of
+the region, static codes unchanged, base 0 after a frame start.
 
 They run only in the Verilator build because Icarus 13 supports ``bind`` and concurrent
 assertions only in part; the Icarus build therefore leaves out ``tb_top_sva.sv`` (``USP_TB_SVA``
@@ -164,7 +210,11 @@ Each directed test fails unless its scenario really happened: a tick seen while 
 frames (dct_budget), 7 bad frames (dct_rd_err), a B error seen and ``status_wr_err`` set
 (dct_wr_err), at least one spectrum before the mid-frame reset (dct_reset), at least one
 saturating FIR frame (fir_main), an overrun held in IDLE and cleared on re-enable (dct_enable),
-and zero bad frames with a clean bus (frame tests). The final summary line of each run gives the
+and zero bad frames with a clean bus (frame tests); one cut fetch and 2 cut bursts in all
+(rlast_enable); every stray beat sent taken and the flag set after each (stray_beat); exactly
+1 late and 0 dropped drains with no sample of the later frame written (late_drain); 1 late and
+1 dropped drain with at least one sample of the later frame written and one spectrum fewer than
+results (drain_queue). The final summary line of each run gives the
 good, bad and saturated result counts, dropped and ignored ticks and the interval range.
 
 6. Checking the checks
@@ -180,9 +230,13 @@ N given to the bound invariants (both fire).
 7. Not covered
 ==============
 
-A late drain (a spectrum write still active when a later tick would give its bank to the ALU) and
-the third-request drop in ``usp_axi_wr`` are not provoked at the top: the specification leaves
-the written data open in that case.
+A drain request or a tick that meets a drain in its last W beat, or one waiting only for its B
+response: whether that drain still counts as active (and the bank as busy) is left open by the
+specification (section 6.9), so the scoreboard stops a test that would reach it and the drain
+tests keep clear of it. The B delay of late_drain and drain_queue acts only where the outcome is
+defined (it holds back the queued drain, one write burst outstanding). A slave that never sends
+the remaining beats of a burst it has not ended (no RLAST, fewer than ARLEN + 1 beats) is not
+run: the master must wait for them (section 6.8).
 
 8. Coverage
 ===========
@@ -257,6 +311,7 @@ cover point                         scenario                                    
 ``c_err_reg``                       ERROR with code REG                           bad_reg
 ``c_err_unit``                      ERROR with code UNIT                          bad_unit
 ``c_err_end``                       ERROR with code END                           bad_end
+``c_err_rot``                       ERROR with code ROT                           bad_rot_last
 ``c_err_held_after_fall``           error code held in IDLE after enable fell     cfg_err, bad_*
 ``c_stop_from_run``                 enable low ends a frame into STOPPING         dct_enable
 ``c_stop_from_armed``               enable low in ARMED                           dct_enable
@@ -265,6 +320,11 @@ cover point                         scenario                                    
 ``c_error_to_idle``                 ERROR left on enable low                      cfg_err, bad_*
 ``c_overrun_held_in_idle``          overrun still set in IDLE                     dct_enable
 ``c_sticky_cleared_on_config``      overrun cleared on entering CONFIG            dct_enable
+``c_stray_beat``                    axrd_stray pulse                              stray_beat, dct_rd_err
+``c_rd_fault_set``                  status_rd_fault rises                         stray_beat, dct_rd_err
+``c_rd_fault_cleared_on_config``    status_rd_fault cleared on entering CONFIG    stray_beat
+``c_late_drain``                    frame start with its output bank draining     late_drain, drain_queue
+``c_drain_third``                   drain request with both banks draining        drain_queue
 ``c_reset_in_load``                 reset while loading                           dct_reset
 ``c_reset_in_run``                  reset inside a frame                          dct_reset
 ``c_reset_in_write_burst``          reset with a spectrum write burst on W        dct_reset
@@ -286,6 +346,13 @@ test            unit                    what it checks
 ==============  ======================  ======================================================
 rf              usp_rf                  every register through every port, old value on a
                                         same-cycle read, random traffic
+rot             usp_rot                 mapping model of section 4.10: every code through
+                                        every slot at every base for RSZ 0, 1, 2, 3, 5, 8, 16,
+                                        17, 20, 24, 31, 32 and a random size; base wrap by
+                                        large steps; steps ignored without seq_valid_d; the
+                                        step seen from the next instruction on; frame start
+                                        over a step; 60,000 random cycles with size changes;
+                                        reset in operation; checker ``usp_rot_chk``
 xbar            usp_xbar_rd, _wr        trimmed, all-ones and two random masks: every present
                                         link carries data, absent links and NONE keep the
                                         enable low
@@ -300,12 +367,24 @@ mem             usp_sram_sp, imem,      read latency, hold, write priority
                 coef_mem
 banks           usp_ibank, usp_obank    beat layout, zero flag, both banks
 axi_rd,         usp_axi_rd              loader bursts with throttle, fetches, every error kind,
-axi_rd_mut                              close and late beats, reset mid-burst
+axi_rd_mut                              close and late beats, reset mid-burst; early RLAST at
+                                        every beat of loader and fetch bursts (error, burst
+                                        ends, next burst at once), no RLAST on the last beat,
+                                        stray beats while idle and after a fetch is done
+                                        (accepted, one axrd_stray pulse each, bank and flags
+                                        unchanged), the rest of a cut burst sent anyway; AXI
+                                        checker bound
 axi_wr          usp_axi_wr              drains, queue of one, dropped third request, B errors
-validate        usp_validate            the model's vectors under both masks, priority order
+validate        usp_validate            the model's vectors (with RSZ) under both masks,
+                                        priority order, rule ROT at every RSZ 0..32
 loader,         usp_loader              images with every header, instruction and bus fault,
-loader_abort                            4 KB splits, coefficient counts 0..1,024, aborts
-ctrl            usp_ctrl                every edge of the timeline of section 9 cycle by cycle
+loader_abort                            4 KB splits, coefficient counts 0..1,024, aborts; RSZ
+                                        0, 1, 17, 20, 32 and random load and ldr_rsz holds it
+                                        from done to the next start; RSZ 33..63 and bits 31:22
+                                        give HEADER; ROT at first, middle and last word
+ctrl            usp_ctrl                every edge of the timeline of section 9 cycle by cycle;
+                                        axrd_stray in every state sets status_rd_fault, held
+                                        in IDLE, cleared on leaving IDLE for CONFIG
 rst_sync        usp_rst_sync            asynchronous assert, release after two edges
 ==============  ======================  ======================================================
 
