@@ -67,7 +67,6 @@ module tb_axi_rd;
     logic [31:0] data;
     logic        err;
     logic        last;
-    bit          cut;    // ends its burst early: last may be flagged or not (6.8 leaves it open)
     longint      stamp;
   } ldr_beat_t;
 
@@ -303,14 +302,14 @@ module tb_axi_rd;
         else if (!m_axi_rlast) missing_last++;
       end
 
-      // Stray beats: taken at once, never passed on, one axrd_stray pulse each, in the cycle of
-      // the handshake or the next.
+      // Stray beats: taken at once, never passed on, one axrd_stray pulse each, in the cycle
+      // after the handshake.
       if (m_axi_rvalid && stray && !m_axi_rready && !req_pending && !ldr_ar_req)
         $fatal(1, "cycle %0d: a stray R beat is not accepted while the master is idle", cycle);
       if (r_hs && stray) stray_hs_at.push_back(cycle);
       if (axrd_stray === 1'b1) begin
-        if (stray_hs_at.size() == 0)
-          $fatal(1, "cycle %0d: axrd_stray without a stray R beat", cycle);
+        if (stray_hs_at.size() == 0 || stray_hs_at[0] != cycle - 1)
+          $fatal(1, "cycle %0d: axrd_stray without a stray R beat in the cycle before", cycle);
         void'(stray_hs_at.pop_front());
         stray_flags++;
         check_count++;
@@ -392,7 +391,6 @@ module tb_axi_rd;
           lb.data  = m_axi_rdata;
           lb.err   = beat_bad;
           lb.last  = beat_end;
-          lb.cut   = beat_end && beat_index != beat_len;
           lb.stamp = cycle;
           exp_ldr.push_back(lb);
           if (!ldr_r_ready && !ldr_r_ready_prev)
@@ -418,8 +416,7 @@ module tb_axi_rd;
         if (exp_ldr.size() == 0)
           $fatal(1, "cycle %0d: axrd_ldr_valid without a loader beat", cycle);
         lb = exp_ldr.pop_front();
-        if (axrd_ldr_data !== lb.data || axrd_ldr_err !== lb.err ||
-            (axrd_ldr_last !== lb.last && !lb.cut))
+        if (axrd_ldr_data !== lb.data || axrd_ldr_err !== lb.err || axrd_ldr_last !== lb.last)
           $fatal(
               1,
               "cycle %0d: loader beat data %h err %b last %b expected %h %b %b",
@@ -798,6 +795,8 @@ module tb_axi_rd;
       set_timing(10 + $urandom % 91, $urandom % 20, $urandom % 10);
       kind = $urandom % 10;
       fault_beat = $urandom % USP_BEATS;
+      // A fault meant for a fetch judged before its AR went out is never taken; drop it.
+      u_slave.inj_pending = 1'b0;
       case (kind)
         0: u_slave.inject(fault_beat, USP_AXI_RESP_SLVERR, -1, RLAST_NORMAL, 0);
         1: u_slave.inject(fault_beat, USP_AXI_RESP_DECERR, -1, RLAST_NORMAL, 0);

@@ -36,6 +36,10 @@ module tb_loader;
   int done_count;
   int fail_count;
   bit rsz_held;  // from a done pulse to the next load start ldr_rsz must hold the image's RSZ
+  bit rsz_after_start;
+  bit rsz_seen;
+  int rsz_load;  // RSZ the header of the image being loaded gives, or -1 for a header fault
+  int rsz_cur;  // the same, taken by the monitor at the start pulse
   int rsz_expect;
   int rsz_checks;
   logic [31:0] next_read_addr;
@@ -79,13 +83,29 @@ module tb_loader;
           check_count++;
         end
       end
-      if (ldr_done === 1'b1) begin
-        done_count++;
-        rsz_held   = 1'b1;
-        rsz_expect = prog_rsz;
-      end
+      if (ldr_done === 1'b1) done_count++;
       if (ldr_fail === 1'b1) fail_count++;
-      if (ctrl_load_start === 1'b1) rsz_held = 1'b0;
+      // ldr_rsz: 0 from the cycle after a load start until header word 1 has passed, then the
+      // image's RSZ, held to the next load start (rsz_load < 0: word 1 fails its check).
+      if (rsz_after_start) begin
+        if (ldr_rsz !== 6'd0 && (rsz_cur < 0 || ldr_rsz !== 6'(rsz_cur)))
+          $fatal(
+              1,
+              "cycle %0d: ldr_rsz %0d during a load of an image with RSZ %0d",
+              cycle,
+              ldr_rsz,
+              rsz_cur
+          );
+        if (rsz_seen && ldr_rsz !== 6'(rsz_cur))
+          $fatal(1, "cycle %0d: ldr_rsz fell back to %0d from %0d", cycle, ldr_rsz, rsz_cur);
+        if (ldr_rsz !== 6'd0) rsz_seen = 1'b1;
+        rsz_checks++;
+      end
+      if (ldr_done === 1'b1) begin
+        rsz_held = 1'b1;
+        rsz_after_start = 1'b0;
+        rsz_expect = rsz_cur;
+      end
       if (rsz_held) begin
         if (ldr_rsz !== 6'(rsz_expect))
           $fatal(
@@ -94,8 +114,12 @@ module tb_loader;
         rsz_checks++;
         check_count++;
       end
-    end else begin
-      rsz_held = 1'b0;
+      if (ctrl_load_start === 1'b1) begin
+        rsz_held = 1'b0;
+        rsz_seen = 1'b0;
+        rsz_after_start = 1'b1;
+        rsz_cur = rsz_load;
+      end
       // The image is read in order in bursts; a legal image is never read beyond its end.
       if (m_axi_arvalid && m_axi_arready && check_reads) begin
         if (m_axi_araddr !== next_read_addr)
@@ -107,6 +131,11 @@ module tb_loader;
           $fatal(1, "cycle %0d: read beyond the image end", cycle);
         check_count++;
       end
+    end else begin
+      // Reset: 0 until the next load.
+      rsz_held = 1'b0;
+      rsz_after_start = 1'b0;
+      if (ldr_rsz !== 6'd0) $fatal(1, "cycle %0d: ldr_rsz %0d in reset", cycle, ldr_rsz);
     end
   end
 
@@ -293,13 +322,17 @@ module tb_loader;
   endtask
 
   task automatic start_load(input logic [31:0] base);
-    imem_writes     = 0;
-    coef_writes[0]  = 0;
-    coef_writes[1]  = 0;
-    done_count      = 0;
-    fail_count      = 0;
-    next_read_addr  = base;
-    ctrl_prog_base  = base;
+    imem_writes = 0;
+    coef_writes[0] = 0;
+    coef_writes[1] = 0;
+    done_count = 0;
+    fail_count = 0;
+    next_read_addr = base;
+    // The RSZ that header word 1 gives once it has passed its check, or none.
+    rsz_load = (image.size() > 1 && image[1][15:0] == 16'(USP_IMAGE_VERSION) &&
+                image[1][31:22] == 10'd0 && image[1][21:16] <= 6'(USP_RSZ_MAX)) ?
+        int'(image[1][21:16]) : -1;
+    ctrl_prog_base = base;
     ctrl_load_start = 1'b1;
     step();
     ctrl_load_start = 1'b0;
@@ -461,6 +494,10 @@ module tb_loader;
     image_base = 32'd0;
     prog_rsz = 0;
     rsz_held = 1'b0;
+    rsz_after_start = 1'b0;
+    rsz_seen = 1'b0;
+    rsz_load = 0;
+    rsz_cur = 0;
     rsz_checks = 0;
     ctrl_load_start = 1'b0;
     ctrl_load_abort = 1'b0;
