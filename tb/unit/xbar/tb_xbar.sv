@@ -279,8 +279,10 @@ module tb_xbar;
         end
       end
     end
-    // The trimmed mask has 6 links and the all-ones mask 33.
-    if (present_rd_links + present_wr_links != 6 + 33 + $countones(
+    // Every link of every mask exactly once (the all-ones mask has 33).
+    if (present_rd_links + present_wr_links != $countones(
+            USP_LINK_MASK
+        ) + 33 + $countones(
             MASK_RAND0
         ) + $countones(
             MASK_RAND1
