@@ -60,8 +60,9 @@ component                role
                          beats of frame n form a prefix, those of frame n + 2 the rest. A request
                          or a tick that meets a drain in its last beat or waiting only for its B,
                          where the specification leaves the outcome open, stops the test.
-``tb_top_sva.sv``        Verilator only: binds ``usp_axi_chk`` to the ``usp_top`` pins and
-                         ``usp_top_inv_chk`` to its unit wiring (section 4 below).
+``tb_top_sva.sv``        Verilator only: binds ``usp_axi_chk`` to the ``usp_top`` pins,
+                         ``usp_rot_chk`` to ``usp_rot`` and ``usp_top_inv_chk`` to the unit
+                         wiring (section 4 below).
 watchdog                 ``+max_cycles`` (default 3,000,000) and a timeout on every wait.
 =======================  ==================================================================
 
@@ -226,6 +227,36 @@ spectrum bit flipped (dct_main), L one cycle longer (dct_main), write errors not
 (dct_wr_err), 9 channels accepted (cfg_err), wrong channel slot (dct_main, dct_one_ch), a result
 pin not 0 in reset (dct_reset), error index off by one (bad_reg, bad_end); and with a wrong L and
 N given to the bound invariants (both fire).
+
+The checks of the rotating region, the RLAST-ended bursts, stray beats and drains were shown to
+fail the same way (one fault per scratch copy, both seeds for the unit tests, the trimmed build
+at the top):
+
+=================================================================  ==========================
+fault                                                              caught by
+=================================================================  ==========================
+RRB stepped without ``seq_valid_d``; step beats the frame start;   rot
+region end ``>`` for ``>=``; wrap compare ``>`` for ``>=`` (codes
+and step); RRB 3 out of reset
+the same bench without its own mapping and base comparisons:       rot (``usp_rot_chk``)
+a static code flipped, no wrap, no region wrap of the base, a
+step beating the frame start
+a burst not ended by an early RLAST; no ``axrd_stray``; stray      axi_rd
+beats written into the bank; a missing RLAST not an error;
+``axrd_ldr_last`` only on the expected count
+RSZ 33 accepted; bits 31:22 of word 1 ignored; ``ldr_rsz`` not     loader
+cleared at a load start
+rule ROT with ``>`` for ``>=``; ROT ahead of OP                    validate
+``status_rd_fault`` not sticky; not cleared on CONFIG              ctrl
+a burst not ended by an early RLAST (STOPPING never ends)          rlast_enable
+no ``status_rd_fault``                                             stray_beat, dct_rd_err
+stray beats written into the fill bank                             stray_beat
+no ``status_wr_err`` for a late drain                              late_drain, drain_queue
+a third drain request overwrites the queued one                    drain_queue
+rule ROT never fires                                               bad_rot_last
+region wrap compare ``>`` for ``>=`` in ``usp_rot``                fir_main (bound
+                                                                   ``usp_rot_chk``)
+=================================================================  ==========================
 
 7. Not covered
 ==============

@@ -924,6 +924,7 @@ module tb_top;
   // frame is bad and on time, the next good. The same on the frame-0 fetch with enable falling
   // at once: STOPPING ends (the burst is over at its RLAST). A new enable loads and runs.
   task automatic scen_rlast_enable();
+    integer waited;
     u_mem.clear_injections();
     u_mem.fetch_err_kind[3] = 7;
     u_mem.fetch_err_beat[3] = rand_range(0, 14);
@@ -933,18 +934,29 @@ module tb_top;
     stop_engine();
     check(u_sb.bad_results == 1, $sformatf("%0d bad frames, 1 expected", u_sb.bad_results));
     check(u_mem.cut_bursts == 1, "the fetch was not cut");
-    // the frame-0 fetch cut while enable falls in ARMED
+    // the frame-0 fetch cut while enable falls in ARMED: its first beat 40 cycles after the AR,
+    // so that the cut comes while the controller is STOPPING
     u_mem.clear_injections();
     u_mem.fetch_err_kind[0] = 7;
-    u_mem.fetch_err_beat[0] = rand_range(4, 14);
+    u_mem.fetch_err_beat[0] = rand_range(2, 14);
+    u_mem.first_lat_min = 40;
+    u_mem.first_lat_max = 40;
     enable_on();
     wait_ready();
     enable <= 1'b0;
-    cycles(2);
-    check(u_mem.rd_active && u_mem.fetch_count == 1, "frame-0 fetch not in flight at enable fall");
+    waited = 0;
+    while (u_mem.fetch_count == 0) begin
+      if (waited > 200) $fatal(1, "tb_top: frame-0 fetch not issued");
+      waited = waited + 1;
+      @(posedge clk);
+    end
+    cycles(3);
+    check(u_mem.rd_active && status_busy && !status_ready,
+          "frame-0 fetch not outstanding while STOPPING");
     stop_engine();
+    set_bus_timing();
     check(u_mem.cut_bursts == 2, "the frame-0 fetch was not cut");
-    check(u_imon.interval_count == 0, "a frame ran after enable fell in ARMED");
+    check(u_imon.accepted == 0, "a frame ran after enable fell in ARMED");
     // a new enable loads and runs good frames
     u_mem.clear_injections();
     enable_on();

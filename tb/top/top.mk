@@ -10,7 +10,7 @@ TOP_TB_FILES := tb/top/usp_axi_mem.sv tb/top/usp_sensor.sv tb/top/usp_tick_gen.s
                 tb/top/usp_scoreboard.sv tb/top/usp_interval_mon.sv tb/top/tb_top.sv
 TOP_SVA_CHECKERS := tb/checkers/usp_axi_chk.sv tb/checkers/usp_rot_chk.sv
 TOP_SVA_DEPS := tb/top/tb_top_sva.sv $(TOP_SVA_CHECKERS)
-TOP_ICARUS_TESTS := dct_main dct_budget dct_reset bad_reg
+TOP_ICARUS_TESTS := dct_main dct_budget dct_reset bad_reg drain_queue
 TOP_ICARUS_CMP := dct_main
 TOP_RUNS     := $(foreach m,$(MASKS),$(foreach t,$(TOP_TESTS),top-run/$(m)/$(t)))
 TOP_IVL_RUNS := $(addprefix top-ivl/,$(TOP_ICARUS_TESTS))

@@ -69,12 +69,15 @@ What runs and passes in this repository, each with the make target that shows it
 - Error handling at the top level (`make top-tests`): a tick one cycle early (dropped, overrun,
   schedule unchanged) and missing ticks; the last read beat exactly at the budget (good) and one
   cycle over (bad, zero result, on time, next frame good); SLVERR, DECERR, EXOKAY, wrong RID and
-  RLAST faults on fetches; SLVERR on a spectrum write; an illegal link in the last program word,
-  a register and a unit out of range, a bad header, END missing, a bus error during load and bad
-  configuration pins, each with the error code and index the model's packer predicts; reset
-  mid-frame and mid-burst; enable fall and re-rise with a reload.
+  RLAST faults on fetches, an early RLAST that ends a fetch burst (also the one in flight when
+  enable falls: STOPPING ends); stray R beats (`status_rd_fault`); SLVERR on a spectrum write, a
+  late spectrum drain and a dropped third drain request (`status_wr_err`, the memory holding the
+  predicted spectra word by word); an illegal link and an illegal rotation step in the last
+  program word, a register and a unit out of range, a bad header, END missing, a bus error during
+  load and bad configuration pins, each with the error code and index the model's packer
+  predicts; reset mid-frame and mid-burst; enable fall and re-rise with a reload.
 - The trimmed and all-ones builds write identical spectra with identical intervals, compared
-  byte for byte; Icarus 13 runs the main DCT test and three more with the same result
+  byte for byte; Icarus 13 runs the main DCT test and four more with the same result
   (`make top-tests`).
 - Unit tests of every unit with seeded random and directed cases, bad input, reset in
   operation and bound checkers (`make test`); the reference model's pytest suite (`make
@@ -110,9 +113,10 @@ Each line: what, and why.
 
 - Mutant C05 (`tests/mutants/mutants.tsv`) is waived: setting the loop-valid bit on a start
   pulse cannot change any program the loader accepts, since every accepted loop ends before END.
-- A slave that stops sending the beats of a read burst (for example after an early RLAST)
-  leaves that burst outstanding: frames keep their schedule and come out bad, but the STOPPING
-  state waits for the burst until reset. AXI gives a master no way to cancel a burst.
+- A slave that never sends the remaining beats of a read burst it has not ended (no RLAST,
+  fewer than ARLEN + 1 beats) leaves that burst outstanding: frames keep their schedule and come
+  out bad, but STOPPING waits for the burst until reset. AXI gives a master no way to cancel a
+  burst.
 - The FIR program spends half of its 1,024 products on zero coefficients (banded matrix form);
   a shorter 16-tap schedule needs per-output register addressing that this ISA does not have
   without a generated straight-line program.
@@ -122,9 +126,6 @@ Each line: what, and why.
   expressions are not measured.
 - Icarus runs the top-level bench without the bound checkers (its `bind` and concurrent
   assertion support is partial); the Verilator builds run them.
-- A late spectrum drain (its bank handed back to the ALU before the write finished) and a third
-  queued drain are exercised by the unit tests of `usp_ctrl` and `usp_axi_wr`, not provoked at
-  the top level.
 - In Verilator a flop with an asynchronous reset that is already low at time zero sees no reset
   edge until the first clock; the top-level bench enables the AXI checker after that edge.
 - Hold at 80 MHz is missed after detailed route by 0.21 ns (slow) and 0.19 ns (fast) at the
