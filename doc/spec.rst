@@ -617,7 +617,9 @@ axwr_err            out  1       one-cycle pulse: BRESP not OKAY, BID not 0, or 
 axwr_idle           out  1       nothing active or queued, no response outstanding
 ==================  ===  ======  ========================================================
 
-One drain is active and one may be queued; a third request is dropped with ``axwr_err``. One
+One drain is active and one may be queued; a third request is dropped with ``axwr_err``. A
+drain is active from its start until its B response, so its bank stays busy (and a later
+store into it counts as a late drain) until the slave has answered. One
 burst of 16 beats per drain, WSTRB all ones; W never precedes AW (the first W beat
 follows AWVALID by at least one cycle).
 
