@@ -93,8 +93,9 @@ the file list (``rtl/usp_trimmed.f``, ``rtl/usp_full.f``) through the include pa
 ======================
 
 All inputs are synchronous to ``clk`` except ``rst_n``. Every output is a flop output, a
-constant, or (``m_axi_rready`` only) an AND of flop outputs; no input reaches an output
-combinationally. All are 0 in reset.
+constant, or (``m_axi_rready`` only) one AND-OR gate of flop outputs (the read master's burst
+state and the loader's throttle, 6.8); no input reaches an output combinationally. All are 0
+in reset.
 
 =======================  ===  =====  ===========================================================
 pin                      dir  width  meaning
@@ -179,7 +180,8 @@ seq.op          134 : 133    2     0 NOP, 1 LOOP, 2 END, 3 rejected (OP)
 seq.cnt         144 : 135    10    LOOP count minus one (count 1..1,024)
 seq.end         153 : 145    9     LOOP end: address of the last body instruction
 rot.step        158 : 154    5     rotating base step, applied after this instruction's D
-                                   (4.10); non-zero with RSZ = 0, or ``>= RSZ``, rejected (ROT)
+                                   (4.10); non-zero and ``>= RSZ`` rejected (ROT), so RSZ = 0
+                                   admits step 0 only
 reserved        159          1     must be zero (OP)
 ==============  ===========  ====  =============================================================
 
@@ -257,8 +259,8 @@ Stage by stage, for the instruction in D:
 
 40 bits hold 512 products of full scale (512 x 2^30 = 2^39): a run of 1,024 same-sign
 full-scale products wraps, by design, modulo 2^40. The DCT accumulates 32 products per output,
-the FIR 32 (16 non-zero). The DCT capture (shift 20) cannot saturate: ``|X| <= 32 x 2^30 /
-2^20 = 2^15``, reached only at -32768 for all-minus-one inputs against coefficient row 0, which is clipped to
+the FIR 16. The DCT capture (shift 20) cannot saturate: ``|X| <= 32 x 2^30 / 2^20 = 2^15``,
+reached only at -32768 for all-minus-one inputs against coefficient row 0, which is clipped to
 32767, so X[0] = -32767 exactly fits.
 
 4.6 ALU
@@ -561,7 +563,8 @@ axrd_ldr_ack        out  1       one-cycle pulse: request taken
 axrd_ldr_valid      out  1       one-cycle pulse per accepted loader beat
 axrd_ldr_data       out  32
 axrd_ldr_err        out  1       with valid: RRESP not OKAY, RID not 0, or RLAST wrong
-axrd_ldr_last       out  1       with valid: the burst's last expected beat
+axrd_ldr_last       out  1       with valid: the burst's last beat (its expected count, or
+                                 an earlier RLAST)
 ctrl_fetch_start    in   1       one-cycle pulse: fetch 16 beats from ctrl_fetch_addr
 ctrl_fetch_addr     in   32
 ctrl_fetch_bank     in   1       input bank to fill
@@ -573,24 +576,26 @@ axrd_ibank_wr_bank  out  1
 axrd_ibank_wr_beat  out  4
 axrd_ibank_wr_data  out  32
 axrd_idle           out  1       no request pending, no burst outstanding
-axrd_stray          out  1       one-cycle pulse: an R beat with no burst outstanding
+axrd_stray          out  1       flop: one-cycle pulse in the cycle after an R beat with no
+                                 burst outstanding
 ==================  ===  ======  ========================================================
 
 ``axrd_fetch_done`` and ``axrd_fetch_err`` clear at ``ctrl_fetch_start`` and are set at the end
-of the cycle of the beat that causes them. RREADY is high during frame fetches. A fetch start
-while a burst is still outstanding issues its AR after that burst's last beat; the old
-burst's beats are accepted and dropped. A beat in the cycle of ``ctrl_fetch_close`` counts as
-late. A fetch closed before its AR was issued is cancelled (no AR).
+of the cycle of the beat that causes them. RREADY is 0 in reset and 1 afterwards, except during
+a loader burst, where it follows ``ldr_r_ready``. A fetch start while a burst is still
+outstanding issues its AR after that burst's last beat; the old burst's beats are accepted and
+dropped. A beat in the cycle of ``ctrl_fetch_close`` counts as late. A fetch closed before its
+AR was issued is cancelled (no AR).
 
-A burst ends at its first beat with RLAST or at its expected beat count (16 for a fetch,
-``ldr_ar_len + 1`` for the loader), whichever comes first. An RLAST before the expected count,
-or none on it, is an error of that beat: the fetch is bad, or the load fails with LOAD_BUS, and
-the master is free for the next burst at once, so it never waits for beats a faulty slave will
-not send. An R beat while no burst is outstanding is accepted (RREADY is high while idle),
-dropped, and raises ``axrd_stray`` for one cycle; the controller makes it the sticky
-``status_rd_fault``. A slave that sends the rest of a cut burst after the next AR is
-indistinguishable from the next burst's data under one ID; that fetch is then judged on what
-arrives.
+A burst is outstanding from the cycle after its AR handshake through its last beat. It ends at
+its first beat with RLAST or at its expected beat count (16 for a fetch, ``ldr_ar_len + 1`` for
+the loader), whichever comes first. An RLAST before the expected count, or none on it, is an
+error of that beat: the fetch is bad, or the load fails with LOAD_BUS, and the master is free
+for the next burst at once, so it never waits for beats a faulty slave will not send. An R beat
+while no burst is outstanding is accepted (RREADY is high while idle), dropped, and raises
+``axrd_stray`` for one cycle; the controller makes it the sticky ``status_rd_fault``. A slave
+that sends the rest of a cut burst after the next AR is indistinguishable from the next burst's
+data under one ID; that fetch is then judged on what arrives.
 
 6.9 ``usp_axi_wr``
 ------------------
@@ -612,7 +617,9 @@ axwr_err            out  1       one-cycle pulse: BRESP not OKAY, BID not 0, or 
 axwr_idle           out  1       nothing active or queued, no response outstanding
 ==================  ===  ======  ========================================================
 
-One drain is active and one may be queued; a third request is dropped with ``axwr_err``. One
+One drain is active and one may be queued; a third request is dropped with ``axwr_err``. A
+drain is active from its start until its B response, so its bank stays busy (and a later
+store into it counts as a late drain) until the slave has answered. One
 burst of 16 beats per drain, WSTRB all ones; W never precedes AW (the first W beat
 follows AWVALID by at least one cycle).
 
@@ -642,8 +649,9 @@ ldr_fail            out  1       one-cycle pulse: first failure, after the burst
 ldr_err_code        out  4       held from ldr_fail until the next load start
 ldr_err_index       out  9
 ldr_busy            out  1       from start until done, fail or abort completes
-ldr_rsz             out  6       RSZ of the image, from header word 1; held until the next
-                                 load start
+ldr_rsz             out  6       RSZ of the image, from header word 1 once it passed; 0
+                                 from a load start until then, held until the next load
+                                 start
 ==================  ===  ======  ========================================================
 
 ``usp_validate`` (combinational): ``ldr_val_word[160]``, ``ldr_val_index[9]``,
@@ -725,7 +733,7 @@ code  name        rule
                   ``LINK_MASK[24 + 3*w + code - 1]`` = 0
 7     OP          macN.ptr = 3; alu.op >= 12; alu.am = 3; alu.am != 0 with op not LD/ST;
                   seq.op = 3; reserved bit non-zero
-11    ROT         rot.step != 0 with RSZ = 0, or rot.step >= RSZ
+11    ROT         rot.step != 0 and rot.step >= RSZ (with RSZ = 0, any non-zero step)
 8     WCONF       two write ports with source != NONE and the same destination
 9     LOOP        a LOOP with ``end < j + 3``, ``end > N - 2``, inside an active loop with
                   ``end >=`` that loop's end, or with two loops active
@@ -835,13 +843,50 @@ flag.
 12. Programs and files
 ======================
 
-The shipped programs (``tests/cases/dct.prog``, ``tests/cases/fir.prog``) share one schedule:
-30 samples stay in r0..r29, r30 and r31 stream x[30] and x[31] and carry the results; a LOOP of
-16 iterations of a 32-instruction body feeds x[n] from read port 0 to both MACs, MAC0 building
-output 2j and MAC1 output 2j+1 from their own coefficient memories; the ALU stores the previous
-iteration's two results and reloads x[30], x[31]. The DCT captures with shift 20; the FIR uses
-a banded coefficient table (the coefficient of output n and input m is h[n-m] for 0 <= n-m <=
-15, else 0) and shift 15. Both execute 551 instructions: L = 559.
+The shipped programs are ``tests/cases/dct.prog`` (RSZ 0) and ``tests/cases/fir.prog`` (RSZ 20).
+Both loop 16 times, iteration *j* producing output 2j on MAC0 and 2j+1 on MAC1, and store
+iteration j-1's two outputs while iteration j computes (a capture is movable 5 instructions
+later, so iteration 0 stores placeholders that the epilogue overwrites).
+
+DCT. r0..r29 hold x[0]..x[29]; r30 and r31 stream x[30], x[31] and carry the results. The
+32-instruction body feeds x[n] from read port 0 to both MACs, coefficient address 32j + n
+(MAC0: C[2j][n], MAC1: C[2j+1][n]), capture shift 20; the ALU stores two results and reloads
+x[30], x[31]. n_exec = 32 + 16 x 32 + 7 = 551, L = 559.
+
+FIR. r0..r19 rotate and hold the delay line, x[m] in physical register ``(m + 15) mod 20``;
+slot 15 steps RRB by 2, so in iteration j (RRB = 2j mod 20) every sample keeps one name:
+
+==========  ================================================================
+register    in iteration j
+==========  ================================================================
+r(15 - s)   x[2j - s], MAC0's operand in slot s (read port 0)
+r(16 - s)   x[2j + 1 - s], MAC1's operand in slot s (read port 2)
+r17, r18    x[2j + 2], x[2j + 3], loaded in this iteration (their old samples are dead)
+r19         unused (x[2j - 16], dead)
+r20, r21    static: y[2j - 2], y[2j - 1] on their way to the stores (read port 1)
+==========  ================================================================
+
+=======  ===================================================================================
+slot     16-instruction body; every slot multiplies both operands by h[s] (address s)
+=======  ===================================================================================
+0        START, coefficient pointers SET 0
+1 .. 15  ADD, pointers INC
+4        move both MAC outputs (captured in slot 15 of iteration j-1) to r20, r21
+5, 6     ST r20, ST r21 (ST pointer, from 30)
+7, 8     LD x[2j + 2], LD x[2j + 3] (LD pointer, from 2)
+9, 10    move them to r17, r18
+15       capture ``sat16(acc >>> 15)``; ``rot.step`` 2
+=======  ===================================================================================
+
+The prologue (12 instructions, RRB 0) loads x[0], x[1] into r15, r16 and clears r0..r14
+(x[-15..-1] = 0) with the ALU's LDI 0 and the zero that both MACs capture from r14 x h[0],
+three moves per cycle from instruction 8 on; a ST with PSET 29 sets the ST pointer. The epilogue
+(7 instructions, END included) moves iteration 15's outputs at distance 5 and stores them to 30
+and 31. n_exec = 12 + 16 x 16 + 7 = 275, L = 283.
+
+Links. Both programs use MAC0.A <- port 0, ALU.A <- port 1 and write ports 0/1/2 <- MAC0/MAC1/
+ALU; MAC1.A takes port 0 in the DCT and port 2 in the FIR. The trimmed mask is that union,
+``33'h1_1102_0501`` (seven links); each program alone uses a strict subset.
 
 Programs are hand-written instruction-field tables in ``tests/cases/*.prog``: ``#`` starts a
 comment; the first other line names the columns; each following line is one instruction. An
@@ -857,8 +902,11 @@ Every field also takes a raw number, so that bad tables can be written. Coeffici
 one signed decimal per line.
 
 The packer (``model/``) validates a table with the rules of section 8, reports the code and
-index, and writes the image as ``$readmemh`` text, one 32-bit word per line. Test cases for the
-top level are written to ``build/cases/<case>/``: ``image.hex``, ``frames.hex`` (for channel c
-and frame f, 16 beat words at line ``(c*F + f)*16``), ``expect.hex`` (spectra in the same
-layout), ``flags.hex`` (one line per (c, f), bit 0 = saturation) and ``case.txt`` (``key
-value`` lines: ``program``, ``channels``, ``frames``, ``L``).
+index, and writes the image as ``$readmemh`` text, one 32-bit word per line, RSZ in header
+word 1. Its validator vectors for the unit test of ``usp_validate`` are one vector a line: the
+word (40 hex digits), then in decimal the index, N, active loops, innermost loop end, RSZ and
+the expected code. Test cases for the top level are written to ``build/cases/<case>/``:
+``image.hex``, ``frames.hex`` (for channel c and frame f, 16 beat words at line ``(c*F +
+f)*16``), ``expect.hex`` (spectra in the same layout), ``flags.hex`` (one line per (c, f), bit
+0 = saturation) and ``case.txt`` (``key value`` lines: ``program``, ``channels``, ``frames``,
+``L``).

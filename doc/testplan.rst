@@ -3,7 +3,8 @@ ubiety-spectra: test plan
 ==========================================
 
 :Scope: ``usp_top`` end to end on both link masks (sections 1 to 8), the unit tests, proofs and mutants (section 9)
-:Run: ``make top-tests`` (rules in ``tb/top/top.mk``, test list in ``tb/top/tests.txt``)
+:Run: ``make top-tests`` (rules in ``tb/top/top.mk``, test list in ``tb/top/tests.txt``; random
+      programs: ``tb/top/rand.mk``, ``tb/top/rand_tests.txt``)
 
 .. contents::
    :depth: 2
@@ -24,11 +25,16 @@ component                role
                          +wait_max]`` (fixed when min = max), random ARREADY, AWREADY, WREADY
                          (``+ready_pct``), random B latency, W accepted before or after AW.
                          Errors injected per burst number: SLVERR, DECERR, EXOKAY, RID or BID
-                         not 0, RLAST early or missing. Places the last R beat of a chosen frame
-                         fetch at exactly T + 256 or T + 257. Checks the master side of section
-                         10: attributes, alignment, 4 KB, burst length, one outstanding burst
-                         per direction, VALID held and payload stable, WSTRB, WLAST, and that the
-                         loader reads the image in order, exactly once, without reading past it.
+                         not 0, RLAST missing, RLAST early with the rest of the burst sent anyway
+                         (stray beats to the master) or with the burst ended there (no more
+                         beats). Stray R beats while no read burst is outstanding (ARREADY held
+                         low meanwhile). A W stall on a chosen write burst until a set cycle after
+                         a chosen accepted tick, and a B delay on a chosen write burst. Places the
+                         last R beat of a chosen frame fetch at exactly T + 256 or T + 257.
+                         Checks the master side of section 10: attributes, alignment, 4 KB, burst
+                         length, one outstanding burst per direction, VALID held and payload
+                         stable, WSTRB, WLAST, and that the loader reads the image in order,
+                         exactly once, without reading past it.
 ``usp_sensor``           Fills slot ``cfg_in_base + c * stride`` with frame k of channel c and
                          refills it only after the engine's fetch of it completed, so the k-th
                          fetch of channel c sees frame k mod F; stride 0 (all slots alias) too.
@@ -44,11 +50,20 @@ component                role
 ``usp_scoreboard``       Result n is channel n mod C, frame (n div C) mod F. Judges its fetch
                          (error beat, last beat after T + 256 or after the next accepted tick)
                          and checks ``result_frame_bad``, ``result_channel``, ``result_sat``
-                         (flags.hex), sticky ``status_sat`` and ``status_wr_err``. Each result
-                         must be written exactly once, in order, to ``cfg_out_base + c * stride``
-                         with the expect.hex words, all zero when bad.
-``tb_top_sva.sv``        Verilator only: binds ``usp_axi_chk`` to the ``usp_top`` pins and
-                         ``usp_top_inv_chk`` to its unit wiring (section 4 below).
+                         (flags.hex), sticky ``status_sat``, ``status_wr_err`` and
+                         ``status_rd_fault`` (set by every stray R beat the memory sends). Each
+                         result must be written exactly once, in order, to ``cfg_out_base + c *
+                         stride`` with the expect.hex words, all zero when bad, unless its drain
+                         request found one drain active and one queued (dropped: never written).
+                         Drain model of sections 6.9 and 9: a drain still open at the tick that
+                         gives its bank to frame n + 2 is late; each sample it writes is frame
+                         n's or frame n + 2's value (zero if bad), and in the drain tests the
+                         beats of frame n form a prefix, those of frame n + 2 the rest. A request
+                         or a tick that meets a drain in its last beat or waiting only for its B,
+                         where the specification leaves the outcome open, stops the test.
+``tb_top_sva.sv``        Verilator only: binds ``usp_axi_chk`` to the ``usp_top`` pins,
+                         ``usp_rot_chk`` to ``usp_rot`` and ``usp_top_inv_chk`` to the unit
+                         wiring (section 4 below).
 watchdog                 ``+max_cycles`` (default 3,000,000) and a timeout on every wait.
 =======================  ==================================================================
 
@@ -69,8 +84,9 @@ dct_main        dct_main         8 channels, 72 frames, up to 16 cycles before t
 dct_main_s2     dct_main         24 frames, stride 0x1040, image at 0x7FF0, ready 80 %
 dct_minus1      dct_minus1       all-minus-one frames (X[0] = -32767), stride 0
 dct_one_ch      dct_one_ch       1 channel, zero-wait bus, period exactly L
-fir_main        fir_main         FIR, 56 frames, saturating frames: ``result_sat`` per frame
-                                 and sticky ``status_sat``
+fir_main        fir_main         FIR (rotating 16-tap loop, RSZ 20), 56 frames, interval equal
+                                 to case.txt's L in every frame, saturating frames:
+                                 ``result_sat`` per frame and sticky ``status_sat``
 dct_ticks       dct_main         period exactly L; ticks one cycle early (T+L-1), two early,
                                  L/2 early, an extra edge at L/3 and 2 cycles after a tick,
                                  two missing ticks: 6 dropped, overrun set and held, every
@@ -101,11 +117,74 @@ bad_reg         bad_reg          REG at the model's index
 bad_unit        bad_unit         UNIT at the model's index
 bad_header      bad_header       HEADER, index 0
 bad_end         bad_end          END at the model's index
+bad_rot_last    bad_rot_last     ROT at index N-1 (the case itself is checked to say so), on
+                                 both masks
+rlast_enable    dct_main         early RLAST on fetch 3 ending the burst (no more beats): that
+                                 frame bad, zero and on time, the next good; early RLAST on the
+                                 frame-0 fetch with enable falling in ARMED while it is in
+                                 flight: STOPPING reaches IDLE; a new enable loads and runs 8
+                                 good frames; spectrum slots compared word by word
+stray_beat      dct_main         1 to 3 stray R beats in frames 1, 4, 7, 10 (after the prefetch,
+                                 before the next tick) and 2 in IDLE: ``status_rd_fault`` set
+                                 and held, frames bit-exact, flag cleared by the next enable,
+                                 4 more frames without it
+late_drain      dct_main         W stall on drain 2 until 2 cycles after tick 4 (bus ready
+                                 100 %), its B delayed by 60: late drain, ``status_wr_err`` set,
+                                 nothing dropped, drain 2 written whole before frame 4's first
+                                 store; slots compared word by word
+drain_queue     dct_main         W stall on drain 2 until tick 4 + L + 100, its B delayed by 40,
+                                 tick 5 missing: drain 2 late, result 4's request dropped (one
+                                 active, one queued), drain 2 writes its pre-stall beats of
+                                 frame 2 then frame 4's; ``status_wr_err`` set; frame 4's slot
+                                 keeps its old contents (word by word)
 ==============  ===============  ===========================================================
 
 The bad-image tests check, twice (enable re-rise included): the code and index that case.txt
 gives for the mask under test, ``status_ready`` and ``status_busy`` low, no frame on ticks, no
 bus read after the error, and the code held after enable falls.
+
+Random programs. ``make rand-tests`` (part of ``make top-tests``) runs the cases of
+``tb/top/rand_tests.txt``, each drawn from a fixed seed by ``model/usp_randcases.py`` with the
+generator ``model/usp_randprog.py``: 32 programs that use only the links of the trimmed mask
+(run on both builds, dumps compared byte for byte), 18 that use every link (all-ones build only)
+and 13 illegal images (both builds), 63 cases and 108 runs in all; 12 of the trimmed-links
+programs, 8 of the all-links ones and 6 of the illegal images have a rotating register region
+(``rot on`` in the list).
+
+* Legal programs. Loop layouts: none, one, two in sequence, nested to depth 2 (one or two inner
+  loops, an inner loop right behind the outer LOOP and one ending one word before the outer
+  end), counts 1, 2, random and 1,024, bodies from the minimum of 3 words, the last loop ending
+  right before END; 262 to 4,500 executed instructions (L 270 to 4,508). Fields drawn in
+  executed order against an abstract state that follows the reference model's rules (section
+  4.4 latencies including moves at exactly 5 and 2 and a second move of an unmoved result,
+  reads of written registers only, known operands and accumulators, coefficient reads below the
+  count): every ALU op, LD and ST in IMM, PINC and PSET, LDI of extreme and random values, MAC
+  START/ADD/SUB/HOLD chains, A x coefficient and A x B, pointer HOLD, INC and SET, captures with
+  every shift 0..31, operands held with NONE, one FU moved through two write ports, all four
+  read ports, with rotation a region of 1, 2..8, 9..30, 31 or 32 registers and random steps
+  (base wraps included; read codes and write destinations chosen through the current base),
+  random unused fields (read codes of unused ports, destinations of idle write
+  ports, LD/ST immediate bits above the address, the LOOP and END words' other fields).
+  Coefficient tables of 0, 1..40, random and 1,024 entries with extreme and random values;
+  half of the programs use fewer saturating shifts, so that saturation depends on the frame.
+  Every output address is stored in every frame (immediate stores before END fill the
+  addresses some frame leaves out), only written registers are stored. The reference model
+  then runs the case's frames and must report no program error.
+* Runs. 1 to 8 channels, 4 to 10 frames in all, random frames (full-scale and small noise,
+  extremes, impulses, zeros); bus with 16 cycles before the first beat, up to 8 waits per beat,
+  random ready 25 to 100 %; tick period L to L + 0, 3, 40 or 200; image at a random word address
+  below 0x10000 (loader bursts split at 4 KB), stride 0x40 .. 0x1040 (0 with one channel). A
+  legal case passes when the bench passes (every spectrum word compared with the model,
+  ``result_sat`` per frame and sticky ``status_sat`` as the model's), every tick was accepted,
+  every result was good and written, and the interval of every frame equals the model's L.
+* Illegal images: one field of one word of a legal trimmed-links program changed into REG,
+  UNIT, LINK, OP, ROT (a step with RSZ 0, a step not below RSZ), WCONF, LOOP (a LOOP's end
+  too short, past N - 2 or not before the enclosing loop's end, or a NOP word turned into a
+  LOOP with its random end) or END (early, missing), accepted only when the packer's
+  validation gives that code at that word on both builds.
+  LINK names a link absent in the trimmed mask; the image fails with LINK on the trimmed build
+  and, on the all-ones build, loads and runs against the model (the mutated program is checked
+  free of program errors first).
 
 3. Features and error cases
 ===========================
@@ -125,12 +204,20 @@ ticks ignored outside ARMED/RUN                             dct_main (LOAD), dct
                                                             (IDLE), cfg_err and bad_* (ERROR)
 read budget edge, T+256 good, T+257 bad                     dct_budget
 fetch bus errors: RRESP, RID, RLAST                         dct_rd_err
+read burst ends at an early RLAST (section 6.8); STOPPING    rlast_enable
+ends after a burst the slave cut
+stray R beats, sticky status_rd_fault (sections 3, 6.8)     stray_beat, dct_rd_err (the rest
+                                                            of a burst after an early RLAST)
+late drain, sticky status_wr_err (section 9)                late_drain, drain_queue
+third drain request dropped (section 6.9)                   drain_queue
+ROT (sections 4.10, 8)                                      bad_rot_last
 bad frame reads zero, result zero, next frame good          dct_budget, dct_rd_err
 spectrum write errors, sticky status_wr_err                 dct_wr_err
 loader: in-order bursts, 4 KB split, exact image            every loading test
 LOAD_BUS                                                    dct_load_err
-HEADER, REG, UNIT, LINK, END (section 8)                    bad_header, bad_reg, bad_unit,
-                                                            bad_link_last, bad_end
+HEADER, REG, UNIT, LINK, END, ROT (section 8)               bad_header, bad_reg, bad_unit,
+                                                            bad_link_last, bad_end,
+                                                            bad_rot_last
 CFG                                                         cfg_err
 error code held until the next enable rise                  dct_load_err, cfg_err, bad_*
 enable fall in RUN, ARMED, LOAD; re-rise reload             dct_enable
@@ -138,7 +225,15 @@ sticky flags cleared on CONFIG                              dct_enable, dct_load
 reset mid-load, mid-frame, mid-burst; outputs 0 in reset    dct_reset (all tests: power-up)
 AXI master rules (section 10)                               every test (memory model; bound
                                                             checker in Verilator)
-trimmed and full builds identical (section 4.9)             top-cmp on every common test
+trimmed and full builds identical (section 4.9)             top-cmp on every common test,
+                                                            rand-cmp on rnd_t*
+ALU ops with flags, LD/ST modes, MAC SUB, A x B, pointer    rnd_t*, rnd_f* (A x B, ALU.B and
+modes, shifts other than 15 and 20 (4.5, 4.6)               ADD/SUB/ADDS/SUBS: rnd_f* only)
+latency edges of 4.4, operand hold, write-port fan-out      rnd_t*, rnd_f*
+loops: counts 1 and 1,024, nesting, minimum body (4.8)      rnd_t*, rnd_f*
+read ports 2 and 3, every link of the all-ones build        rnd_f*
+OP, ROT, WCONF, LOOP at the top; REG, UNIT, END, LINK       rnd_bad_*
+rotating register region: RSZ classes, steps (4.10)         rnd_t21..32, rnd_f11..18
 =========================================================  ===============================
 
 4. Bound invariants (Verilator only)
@@ -148,7 +243,11 @@ trimmed and full builds identical (section 4.9)             top-cmp on every com
 into the fill bank; no ALU store into an output bank whose drain is active or queued; two enabled
 write ports never name one register; ``seq_pc_d`` below the image's N while valid; legal
 controller state; ``ctrl_seq_start`` to ``result_valid`` equal in every frame and equal to L - 1;
-``result_valid`` one cycle. ``usp_axi_chk`` covers the AXI handshakes of section 10.
+``result_valid`` one cycle. ``usp_axi_chk`` covers the AXI handshakes of section 10 (a read
+burst ends at its first RLAST or its expected count; RVALID without a burst is allowed only in
+the tests that send stray beats on purpose). ``usp_rot_chk`` on ``usp_rot``: with an instruction
+in D the base lies in the region (0 with rotation off), the seven codes map as one permutation of
+the region, static codes unchanged, base 0 after a frame start.
 
 They run only in the Verilator build because Icarus 13 supports ``bind`` and concurrent
 assertions only in part; the Icarus build therefore leaves out ``tb_top_sva.sv`` (``USP_TB_SVA``
@@ -164,7 +263,11 @@ Each directed test fails unless its scenario really happened: a tick seen while 
 frames (dct_budget), 7 bad frames (dct_rd_err), a B error seen and ``status_wr_err`` set
 (dct_wr_err), at least one spectrum before the mid-frame reset (dct_reset), at least one
 saturating FIR frame (fir_main), an overrun held in IDLE and cleared on re-enable (dct_enable),
-and zero bad frames with a clean bus (frame tests). The final summary line of each run gives the
+and zero bad frames with a clean bus (frame tests); one cut fetch and 2 cut bursts in all
+(rlast_enable); every stray beat sent taken and the flag set after each (stray_beat); exactly
+1 late and 0 dropped drains with no sample of the later frame written (late_drain); 1 late and
+1 dropped drain with at least one sample of the later frame written and one spectrum fewer than
+results (drain_queue). The final summary line of each run gives the
 good, bad and saturated result counts, dropped and ignored ticks and the interval range.
 
 6. Checking the checks
@@ -177,12 +280,59 @@ spectrum bit flipped (dct_main), L one cycle longer (dct_main), write errors not
 pin not 0 in reset (dct_reset), error index off by one (bad_reg, bad_end); and with a wrong L and
 N given to the bound invariants (both fire).
 
+The random set was run on the all-ones build against eight such faults, one at a time; of its 36
+runs there that load and run today (the rotating ones aside), these failed: MAC SUB accumulating
+as ADD (20), MAC pointer SET leaving the pointer at imm instead of imm + 1 (25), read port 3
+addressed with port 2's code (10), SATN never clamping (17), SUBS never clamping (2), ALU PSET
+leaving the pointer at imm (26), the sequencer dropping the outer loop when an inner one ends
+(12), a count-1,024 loop running 1,023 times (7).
+
+The checks of the rotating region, the RLAST-ended bursts, stray beats and drains were shown to
+fail the same way (one fault per scratch copy, both seeds for the unit tests, the trimmed build
+at the top):
+
+=================================================================  ==========================
+fault                                                              caught by
+=================================================================  ==========================
+RRB stepped without ``seq_valid_d``; step beats the frame start;   rot
+region end ``>`` for ``>=``; wrap compare ``>`` for ``>=`` (codes
+and step); RRB 3 out of reset
+the same bench without its own mapping and base comparisons:       rot (``usp_rot_chk``)
+a static code flipped, no wrap, no region wrap of the base, a
+step beating the frame start
+a burst not ended by an early RLAST; no ``axrd_stray``; stray      axi_rd
+beats written into the bank; a missing RLAST not an error;
+``axrd_ldr_last`` only on the expected count
+RSZ 33 accepted; bits 31:22 of word 1 ignored; ``ldr_rsz`` not     loader
+cleared at a load start
+rule ROT with ``>`` for ``>=``; ROT ahead of OP                    validate
+``status_rd_fault`` not sticky; not cleared on CONFIG              ctrl
+a burst not ended by an early RLAST (STOPPING never ends)          rlast_enable
+no ``status_rd_fault``                                             stray_beat, dct_rd_err
+stray beats written into the fill bank                             stray_beat
+no ``status_wr_err`` for a late drain                              late_drain, drain_queue
+a third drain request overwrites the queued one                    drain_queue
+rule ROT never fires                                               bad_rot_last
+region wrap compare ``>`` for ``>=`` in ``usp_rot``                fir_main (bound
+                                                                   ``usp_rot_chk``)
+=================================================================  ==========================
+
 7. Not covered
 ==============
 
-A late drain (a spectrum write still active when a later tick would give its bank to the ALU) and
-the third-request drop in ``usp_axi_wr`` are not provoked at the top: the specification leaves
-the written data open in that case.
+A drain request or a tick that meets a drain in its last W beat, or one waiting only for its B
+response: whether that drain still counts as active (and the bank as busy) is left open by the
+specification (section 6.9), so the scoreboard stops a test that would reach it and the drain
+tests keep clear of it. The B delay of late_drain and drain_queue acts only where the outcome is
+defined (it holds back the queued drain, one write burst outstanding). A slave that never sends
+the remaining beats of a burst it has not ended (no RLAST, fewer than ARLEN + 1 beats) is not
+run: the master must wait for them (section 6.8).
+
+The rotating register region (specification 4.10) does not run at the top yet: the RTL rejects an
+image with RSZ > 0 with HEADER and does not check rule ROT, so the random cases with rotation
+and the ROT images are listed in ``tests/known_failures.txt``, and the cover points of rotation
+(a step, a base wrap, the RSZ classes, ``c_err_rot``) are not in ``tb_top_cover.sv``: they need
+``usp_rot``'s base and the loader's RSZ, which the RTL does not have.
 
 8. Coverage
 ===========
@@ -257,6 +407,10 @@ cover point                         scenario                                    
 ``c_err_reg``                       ERROR with code REG                           bad_reg
 ``c_err_unit``                      ERROR with code UNIT                          bad_unit
 ``c_err_end``                       ERROR with code END                           bad_end
+``c_err_op``                        ERROR with code OP                            rnd_bad_op_*
+``c_err_wconf``                     ERROR with code WCONF                         rnd_bad_wconf_*
+``c_err_loop``                      ERROR with code LOOP                          rnd_bad_loop_*
+``c_err_rot``                       ERROR with code ROT                           bad_rot_last, rnd_bad_rot_*
 ``c_err_held_after_fall``           error code held in IDLE after enable fell     cfg_err, bad_*
 ``c_stop_from_run``                 enable low ends a frame into STOPPING         dct_enable
 ``c_stop_from_armed``               enable low in ARMED                           dct_enable
@@ -265,13 +419,97 @@ cover point                         scenario                                    
 ``c_error_to_idle``                 ERROR left on enable low                      cfg_err, bad_*
 ``c_overrun_held_in_idle``          overrun still set in IDLE                     dct_enable
 ``c_sticky_cleared_on_config``      overrun cleared on entering CONFIG            dct_enable
+``c_stray_beat``                    axrd_stray pulse                              stray_beat, dct_rd_err
+``c_rd_fault_set``                  status_rd_fault rises                         stray_beat, dct_rd_err
+``c_rd_fault_cleared_on_config``    status_rd_fault cleared on entering CONFIG    stray_beat
+``c_late_drain``                    frame start with its output bank draining     late_drain, drain_queue
+``c_drain_third``                   drain request with both banks draining        drain_queue
 ``c_reset_in_load``                 reset while loading                           dct_reset
 ``c_reset_in_run``                  reset inside a frame                          dct_reset
 ``c_reset_in_write_burst``          reset with a spectrum write burst on W        dct_reset
+``c_isa_alu_add``                   ALU ADD in D                                  rnd_f*
+``c_isa_alu_sub``                   ALU SUB in D                                  rnd_f*
+``c_isa_alu_adds``                  ALU ADDS in D                                 rnd_f*
+``c_isa_alu_subs``                  ALU SUBS in D                                 rnd_f*
+``c_isa_alu_sra``                   ALU SRA in D                                  rnd_t*, rnd_f*
+``c_isa_alu_sls``                   ALU SLS in D                                  rnd_t*, rnd_f*
+``c_isa_alu_satn``                  ALU SATN in D                                 rnd_t*, rnd_f*
+``c_isa_alu_mov``                   ALU MOV in D                                  rnd_t*, rnd_f*
+``c_isa_alu_ldi``                   ALU LDI in D                                  rnd_t*, rnd_f*
+``c_isa_alu_sat_adds``              alu_sat_q raised by ADDS                      rnd_f*
+``c_isa_alu_sat_subs``              alu_sat_q raised by SUBS                      rnd_f*
+``c_isa_alu_sat_sls``               alu_sat_q raised by SLS                       rnd_t*, rnd_f*
+``c_isa_alu_sat_satn``              alu_sat_q raised by SATN                      rnd_t*, rnd_f*
+``c_isa_ld_imm``                    LD with IMM addressing                        rnd_t*, rnd_f*
+``c_isa_ld_pinc``                   LD with PINC                                  rnd_t*, rnd_f*
+``c_isa_ld_pset``                   LD with PSET                                  rnd_t*, rnd_f*
+``c_isa_st_imm``                    ST with IMM                                   rnd_t*, rnd_f*
+``c_isa_st_pinc``                   ST with PINC                                  rnd_t*, rnd_f*
+``c_isa_st_pset``                   ST with PSET                                  rnd_t*, rnd_f*
+``c_isa_mac0_sub``                  MAC0 accumulate SUB                           rnd_t*, rnd_f*
+``c_isa_mac1_sub``                  MAC1 accumulate SUB                           rnd_t*, rnd_f*
+``c_isa_mac0_src_b``                MAC0 product A x B                            rnd_f*
+``c_isa_mac1_src_b``                MAC1 product A x B                            rnd_f*
+``c_isa_mac0_ptr_hold``             MAC0 coefficient read, pointer HOLD           rnd_t*, rnd_f*
+``c_isa_mac0_ptr_inc``              MAC0 coefficient read, pointer INC            rnd_t*, rnd_f*
+``c_isa_mac0_ptr_set``              MAC0 coefficient read, pointer SET            rnd_t*, rnd_f*
+``c_isa_mac1_ptr_hold``             MAC1 coefficient read, pointer HOLD           rnd_t*, rnd_f*
+``c_isa_mac1_ptr_inc``              MAC1 coefficient read, pointer INC            rnd_t*, rnd_f*
+``c_isa_mac1_ptr_set``              MAC1 coefficient read, pointer SET            rnd_t*, rnd_f*
+``c_isa_cap_shift_other``           capture with a shift other than 15 and 20     rnd_t*, rnd_f*
+``c_isa_cap_shift_0``               capture with shift 0                          rnd_t*, rnd_f*
+``c_isa_cap_shift_31``              capture with shift 31                         rnd_t*, rnd_f*
+``c_isa_mac0_sat``                  mac_sat_q of MAC0                             rnd_t*, rnd_f*
+``c_isa_mac1_sat``                  mac_sat_q of MAC1                             rnd_t*, rnd_f*
+``c_isa_loop_count1``               LOOP with count 1 in D                        rnd_t*, rnd_f*
+``c_isa_loop_count1024``            LOOP with count 1,024 in D                    rnd_t*, rnd_f*
+``c_isa_loop_min_body``             LOOP with the minimum body (end = a + 3)      rnd_t*, rnd_f*
+``c_isa_loop_nested``               LOOP in D inside an active loop               rnd_t*, rnd_f*
+``c_isa_loop_nested_at_end``        inner loop ending one word before the outer   rnd_t*, rnd_f*
+``c_isa_rd_port0``                  an FU input fed by read port 0                every frame test
+``c_isa_rd_port1``                  an FU input fed by read port 1                every frame test
+``c_isa_rd_port2``                  an FU input fed by read port 2                rnd_t*, rnd_f*
+``c_isa_rd_port3``                  an FU input fed by read port 3                rnd_f*
+``c_isa_move_fanout``               one FU output moved by two write ports        rnd_f*
+``c_link_m0a_p0``                   read link 0: MAC0.A from read port 0          rnd_t*, rnd_f*
+``c_link_m0a_p1``                   read link 1: MAC0.A from read port 1          rnd_f*
+``c_link_m0a_p2``                   read link 2: MAC0.A from read port 2          rnd_f*
+``c_link_m0a_p3``                   read link 3: MAC0.A from read port 3          rnd_f*
+``c_link_m0b_p0``                   read link 4: MAC0.B from read port 0          rnd_f*
+``c_link_m0b_p1``                   read link 5: MAC0.B from read port 1          rnd_f*
+``c_link_m0b_p2``                   read link 6: MAC0.B from read port 2          rnd_f*
+``c_link_m0b_p3``                   read link 7: MAC0.B from read port 3          rnd_f*
+``c_link_m1a_p0``                   read link 8: MAC1.A from read port 0          rnd_t*, rnd_f*
+``c_link_m1a_p1``                   read link 9: MAC1.A from read port 1          rnd_f*
+``c_link_m1a_p2``                   read link 10: MAC1.A from read port 2         rnd_t*, rnd_f*
+``c_link_m1a_p3``                   read link 11: MAC1.A from read port 3         rnd_f*
+``c_link_m1b_p0``                   read link 12: MAC1.B from read port 0         rnd_f*
+``c_link_m1b_p1``                   read link 13: MAC1.B from read port 1         rnd_f*
+``c_link_m1b_p2``                   read link 14: MAC1.B from read port 2         rnd_f*
+``c_link_m1b_p3``                   read link 15: MAC1.B from read port 3         rnd_f*
+``c_link_alua_p0``                  read link 16: ALU.A from read port 0          rnd_f*
+``c_link_alua_p1``                  read link 17: ALU.A from read port 1          rnd_t*, rnd_f*
+``c_link_alua_p2``                  read link 18: ALU.A from read port 2          rnd_f*
+``c_link_alua_p3``                  read link 19: ALU.A from read port 3          rnd_f*
+``c_link_alub_p0``                  read link 20: ALU.B from read port 0          rnd_f*
+``c_link_alub_p1``                  read link 21: ALU.B from read port 1          rnd_f*
+``c_link_alub_p2``                  read link 22: ALU.B from read port 2          rnd_f*
+``c_link_alub_p3``                  read link 23: ALU.B from read port 3          rnd_f*
+``c_link_w0_mac0``                  write link 24: write port 0 from MAC0         rnd_t*, rnd_f*
+``c_link_w0_mac1``                  write link 25: write port 0 from MAC1         rnd_f*
+``c_link_w0_alu``                   write link 26: write port 0 from ALU          rnd_f*
+``c_link_w1_mac0``                  write link 27: write port 1 from MAC0         rnd_f*
+``c_link_w1_mac1``                  write link 28: write port 1 from MAC1         rnd_t*, rnd_f*
+``c_link_w1_alu``                   write link 29: write port 1 from ALU          rnd_f*
+``c_link_w2_mac0``                  write link 30: write port 2 from MAC0         rnd_f*
+``c_link_w2_mac1``                  write link 31: write port 2 from MAC1         rnd_f*
+``c_link_w2_alu``                   write link 32: write port 2 from ALU          rnd_t*, rnd_f*
 ==================================  ============================================  ===============
 
-The OP, WCONF and LOOP codes, the coefficient write path and the loader's abort paths are
-covered by the unit tests (``validate``, ``loader``, ``loader_abort``) rather than at the top.
+The ``c_isa_*`` and ``c_link_*`` points watch the word in D (``seq_valid_d``), the crossbar
+enables and the FU flags, so they count what the engine executed. The coefficient write path and
+the loader's abort paths are covered by the unit tests (``validate``, ``loader``,
+``loader_abort``) rather than at the top.
 
 9. Unit tests, proofs and mutants
 =================================
@@ -286,6 +524,13 @@ test            unit                    what it checks
 ==============  ======================  ======================================================
 rf              usp_rf                  every register through every port, old value on a
                                         same-cycle read, random traffic
+rot             usp_rot                 mapping model of section 4.10: every code through
+                                        every slot at every base for RSZ 0, 1, 2, 3, 5, 8, 16,
+                                        17, 20, 24, 31, 32 and a random size; base wrap by
+                                        large steps; steps ignored without seq_valid_d; the
+                                        step seen from the next instruction on; frame start
+                                        over a step; 60,000 random cycles with size changes;
+                                        reset in operation; checker ``usp_rot_chk``
 xbar            usp_xbar_rd, _wr        trimmed, all-ones and two random masks: every present
                                         link carries data, absent links and NONE keep the
                                         enable low
@@ -300,12 +545,24 @@ mem             usp_sram_sp, imem,      read latency, hold, write priority
                 coef_mem
 banks           usp_ibank, usp_obank    beat layout, zero flag, both banks
 axi_rd,         usp_axi_rd              loader bursts with throttle, fetches, every error kind,
-axi_rd_mut                              close and late beats, reset mid-burst
+axi_rd_mut                              close and late beats, reset mid-burst; early RLAST at
+                                        every beat of loader and fetch bursts (error, burst
+                                        ends, next burst at once), no RLAST on the last beat,
+                                        stray beats while idle and after a fetch is done
+                                        (accepted, one axrd_stray pulse each, bank and flags
+                                        unchanged), the rest of a cut burst sent anyway; AXI
+                                        checker bound
 axi_wr          usp_axi_wr              drains, queue of one, dropped third request, B errors
-validate        usp_validate            the model's vectors under both masks, priority order
+validate        usp_validate            the model's vectors (with RSZ) under both masks,
+                                        priority order, rule ROT at every RSZ 0..32
 loader,         usp_loader              images with every header, instruction and bus fault,
-loader_abort                            4 KB splits, coefficient counts 0..1,024, aborts
-ctrl            usp_ctrl                every edge of the timeline of section 9 cycle by cycle
+loader_abort                            4 KB splits, coefficient counts 0..1,024, aborts; RSZ
+                                        0, 1, 17, 20, 32 and random load and ldr_rsz holds it
+                                        from done to the next start; RSZ 33..63 and bits 31:22
+                                        give HEADER; ROT at first, middle and last word
+ctrl            usp_ctrl                every edge of the timeline of section 9 cycle by cycle;
+                                        axrd_stray in every state sets status_rd_fault, held
+                                        in IDLE, cleared on leaving IDLE for CONFIG
 rst_sync        usp_rst_sync            asynchronous assert, release after two edges
 ==============  ======================  ======================================================
 
