@@ -26,6 +26,7 @@ module latency_props #(
     input logic         axrd_fetch_done,
     input logic         axrd_fetch_err,
     input logic         axrd_idle,
+    input logic         axrd_stray,
     input logic [  1:0] axwr_bank_busy,
     input logic         axwr_err,
     input logic         axwr_idle,
@@ -57,6 +58,7 @@ module latency_props #(
   logic                   status_overrun;
   logic                   status_sat;
   logic                   status_wr_err;
+  logic                   status_rd_fault;
   logic                   ctrl_load_start;
   logic                   ctrl_load_abort;
   logic [           31:0] ctrl_prog_base;
@@ -102,6 +104,7 @@ module latency_props #(
       .status_overrun  (status_overrun),
       .status_sat      (status_sat),
       .status_wr_err   (status_wr_err),
+      .status_rd_fault (status_rd_fault),
       .ctrl_load_start (ctrl_load_start),
       .ctrl_load_abort (ctrl_load_abort),
       .ctrl_prog_base  (ctrl_prog_base),
@@ -117,6 +120,7 @@ module latency_props #(
       .axrd_fetch_done (axrd_fetch_done),
       .axrd_fetch_err  (axrd_fetch_err),
       .axrd_idle       (axrd_idle),
+      .axrd_stray      (axrd_stray),
       .ctrl_drain_start(ctrl_drain_start),
       .ctrl_drain_bank (ctrl_drain_bank),
       .ctrl_drain_addr (ctrl_drain_addr),
