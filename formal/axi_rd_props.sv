@@ -1,5 +1,5 @@
 // Formal property wrapper of usp_axi_rd (specification sections 6.8 and 10): AR handshake
-// hold, one read burst outstanding, ARLEN range, no 4 KB crossing, RREADY only inside a burst.
+// hold, one read burst outstanding, ARLEN range, no 4 KB crossing, RREADY high while idle.
 // Each property is one expression over hand-kept history registers; assumptions constrain
 // the inputs only. The concurrent-SVA twin is tb/checkers/usp_axi_rd_formal_sva.sv.
 module axi_rd_props (
@@ -114,7 +114,8 @@ module axi_rd_props (
   end
 
   // ------------------------------------------------------------ bus model
-  // Read bursts issued (AR handshakes) minus bursts completed (their ARLEN + 1 -th R beat).
+  // Read bursts issued (AR handshakes) minus bursts completed (section 6.8: at the first beat
+  // with RLAST or the ARLEN + 1 -th beat, whichever comes first).
   logic       ar_hs;
   logic       r_hs;
   logic       env_rd_done;
@@ -124,7 +125,8 @@ module axi_rd_props (
 
   assign ar_hs = m_axi_arvalid && m_axi_arready;
   assign r_hs = m_axi_rvalid && m_axi_rready;
-  assign env_rd_done = r_hs && (env_rd_cnt_q != 2'd0) && (env_rd_beat_q == env_rd_len_q);
+  assign env_rd_done = r_hs && (env_rd_cnt_q != 2'd0) &&
+      ((env_rd_beat_q == env_rd_len_q) || m_axi_rlast);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -179,8 +181,9 @@ module axi_rd_props (
   assert property (@(posedge clk)
       !rst_n || !m_axi_arvalid ||
       (({1'b0, m_axi_araddr[11:2]} + {3'd0, m_axi_arlen}) <= 11'd1023));
-  // P5 RREADY is low while no burst is outstanding.
+  // P5 Section 6.8: from the second cycle out of reset RREADY is high while no burst is
+  // outstanding, so a stray beat is taken.
   p_rready :
-  assert property (@(posedge clk) !rst_n || (env_rd_cnt_q != 2'd0) || !m_axi_rready);
+  assert property (@(posedge clk) !(rst_n && prev_rst_n) || (env_rd_cnt_q != 2'd0) || m_axi_rready);
 
 endmodule

@@ -15,6 +15,7 @@ module usp_axi_rd_formal_sva (
     input logic        m_axi_arvalid,
     input logic        m_axi_arready,
     input logic        m_axi_rvalid,
+    input logic        m_axi_rlast,
     input logic        m_axi_rready,
     input logic        ldr_ar_req,
     input logic [31:0] ldr_ar_addr,
@@ -37,7 +38,8 @@ module usp_axi_rd_formal_sva (
   };
 
   // ------------------------------------------------------------ bus model
-  // Read bursts issued (AR handshakes) minus bursts completed (their ARLEN + 1 -th R beat).
+  // Read bursts issued (AR handshakes) minus bursts completed (section 6.8: at the first beat
+  // with RLAST or the ARLEN + 1 -th beat, whichever comes first).
   logic       ar_hs;
   logic       r_hs;
   logic       env_rd_done;
@@ -47,7 +49,8 @@ module usp_axi_rd_formal_sva (
 
   assign ar_hs = m_axi_arvalid && m_axi_arready;
   assign r_hs = m_axi_rvalid && m_axi_rready;
-  assign env_rd_done = r_hs && (env_rd_cnt_q != 2'd0) && (env_rd_beat_q == env_rd_len_q);
+  assign env_rd_done = r_hs && (env_rd_cnt_q != 2'd0) &&
+      ((env_rd_beat_q == env_rd_len_q) || m_axi_rlast);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -108,10 +111,20 @@ module usp_axi_rd_formal_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axi_arvalid |-> (({1'b0, m_axi_araddr[11:2]} + {3'd0, m_axi_arlen}) <= 11'd1023))
   else $fatal(1, "axi_rd: burst crosses a 4 KB boundary");
-  // P5 RREADY low while no burst is outstanding.
+  // P5 Section 6.8: from the second cycle out of reset RREADY is high while no burst is
+  // outstanding, so a stray beat is taken.
+  logic out_of_reset_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_of_reset_q <= 1'b0;
+    end else begin
+      out_of_reset_q <= 1'b1;
+    end
+  end
   a_rready :
-  assert property (@(posedge clk) disable iff (!rst_n) (env_rd_cnt_q == 2'd0) |-> !m_axi_rready)
-  else $fatal(1, "axi_rd: RREADY high with no burst outstanding");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (out_of_reset_q && (env_rd_cnt_q == 2'd0)) |-> m_axi_rready)
+  else $fatal(1, "axi_rd: RREADY low with no burst outstanding");
 
   // ------------------------------------------------------------ non-vacuous evaluations
   int unsigned fsva_hits = 0;

@@ -66,7 +66,8 @@ module tb_formal_sva_axi_rd;
 
   // ------------------------------------------------------------ read slave (AXI4 rules)
   // Takes AR with a random delay, then returns ARLEN + 1 beats with random gaps; RVALID
-  // holds until RREADY. Now and then a beat carries SLVERR, a non-zero RID or a wrong RLAST.
+  // holds until RREADY. Now and then a beat carries SLVERR, a non-zero RID or a wrong RLAST;
+  // an early RLAST ends the burst.
   int unsigned slave_busy;
   int unsigned slave_left;
   int unsigned slave_beat;
@@ -95,7 +96,9 @@ module tb_formal_sva_axi_rd;
     if (r_hs) begin
       slave_left--;
       slave_beat++;
-      if (slave_left == 0) begin
+      // an early RLAST ends the burst for the master (section 6.8): the slave sends no more
+      if ((slave_left == 0) || m_axi_rlast) begin
+        slave_left = 0;
         slave_busy = 0;
         bursts_done++;
       end
