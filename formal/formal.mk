@@ -7,7 +7,7 @@
 SBY          ?= sby
 FORMAL_BUILD := $(BUILD)/formal
 FORMAL_PROOFS := axi_rd axi_wr ctrl seq seq_stack seq_stack_cover loader \
-                 latency latency_body latency_b32 latency_cover
+                 latency latency_body latency_b16 latency_b32 latency_cover
 FORMAL_SVA    := axi_rd axi_wr ctrl seq loader
 
 .PHONY: formal formal-proofs formal-sva $(addprefix formal-,$(FORMAL_PROOFS)) \

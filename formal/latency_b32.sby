@@ -1,5 +1,5 @@
 # Fixed frame latency of usp_ctrl with usp_seq (formal/latency_props.sv) for N 1..512, no loop
-# or one loop of count 1..1,024 and body 32 (the loop shape of the DCT and FIR programs): full
+# or one loop of count 1..1,024 and body 32 (the loop shape of the DCT program): full
 # proof by k-induction with the wrapper's lemmas, which are proved with the properties.
 [options]
 mode prove
