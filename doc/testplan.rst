@@ -247,7 +247,11 @@ controller state; ``ctrl_seq_start`` to ``result_valid`` equal in every frame an
 burst ends at its first RLAST or its expected count; RVALID without a burst is allowed only in
 the tests that send stray beats on purpose). ``usp_rot_chk`` on ``usp_rot``: with an instruction
 in D the base lies in the region (0 with rotation off), the seven codes map as one permutation of
-the region, static codes unchanged, base 0 after a frame start.
+the region, static codes unchanged, base 0 after a frame start. ``usp_latency_chk`` on
+``usp_ctrl``, the twin of the latency proof (section 9), with the case's L: ``result_valid``
+exactly L cycles after each accepted tick and at no other time, RUN in T+1 .. T+L-1,
+``status_overrun`` set by a tick dropped there and by nothing else, ARMED at T+L with enable
+high; each run's log ends with its counts of results, dropped ticks and ticks taken at T+L.
 
 They run only in the Verilator build because Icarus 13 supports ``bind`` and concurrent
 assertions only in part; the Icarus build therefore leaves out ``tb_top_sva.sv`` (``USP_TB_SVA``
@@ -315,6 +319,10 @@ a third drain request overwrites the queued one                    drain_queue
 rule ROT never fires                                               bad_rot_last
 region wrap compare ``>`` for ``>=`` in ``usp_rot``                fir_main (bound
                                                                    ``usp_rot_chk``)
+result one cycle late                                              dct_main (bound
+                                                                   ``usp_latency_chk``)
+``status_overrun`` set by an accepted tick                         dct_ticks, dct_main (bound
+                                                                   ``usp_latency_chk``)
 =================================================================  ==========================
 
 7. Not covered
@@ -566,8 +574,48 @@ ctrl            usp_ctrl                every edge of the timeline of section 9 
 rst_sync        usp_rst_sync            asynchronous assert, release after two edges
 ==============  ======================  ======================================================
 
-``make formal`` proves 23 control properties of ``usp_axi_rd``, ``usp_axi_wr``, ``usp_ctrl``,
-``usp_seq`` and ``usp_loader`` with SymbiYosys (``formal/*.sby``) and runs each one's
-concurrent-SVA twin in Verilator (``tb/unit/formal_sva_<unit>/``). ``make mutants`` applies the
-30 deliberate one-line faults of ``tests/mutants/mutants.tsv`` to copies and runs each against
-the test named in the table.
+``make formal`` proves 28 control properties with SymbiYosys (``formal/*.sby``), each a full
+proof (a failed or undecided one fails the target), and runs their concurrent-SVA twins in
+Verilator: the unit twins in ``tb/unit/formal_sva_<unit>/``, the latency twin in every
+top-level Verilator run (``make top-tests``).
+
+==============  ================================  ==================  ==============================
+proof           properties                        engine              concurrent-SVA twin
+==============  ================================  ==================  ==============================
+axi_rd          P1..P5 AR hold, one burst,        abc pdr             ``formal_sva_axi_rd``
+                ARLEN, 4 KB, RREADY while idle
+axi_wr          P1..P5 AW and W hold, WLAST, one  abc pdr             ``formal_sva_axi_wr``
+                burst, WSTRB
+ctrl            C1..C5 tick accept, result        abc pdr             ``formal_sva_ctrl``
+                pulse, fill bank, state codes,
+                no start while busy
+seq             S1..S3 IR zero, END valid, valid  abc pdr             ``formal_sva_seq``
+                while busy
+seq_stack       S4 loop stack room, programs of   smtbmc yices,       ``formal_sva_seq``
+                up to 24 instructions (cover      k-induction with
+                task seq_stack_cover)             lemmas
+loader          L1..L5 done/fail, writes while    abc pdr             ``formal_sva_loader``
+                loading, one request, hold, 4 KB
+latency,        F1 result_valid exactly at T+L    smtbmc bitwuzla,    ``usp_latency_chk``
+latency_body,   and only then; F2 RUN in T+1 ..   k-induction with    (``tb/top/tb_latency_sva.sv``)
+latency_b16,    T+L-1 (no tick accepted); F3 a    lemmas              bound to usp_ctrl with the
+latency_b32     tick there sets                                       case's L, in every top-level
+                ``status_overrun`` and nothing                        Verilator run
+                else does; F4 ARMED at T+L
+                (cover task latency_cover)
+==============  ================================  ==================  ==============================
+
+The latency proof runs the real ``usp_ctrl`` and ``usp_seq`` over an instruction memory that
+holds a symbolic program the loader accepts: N instructions, N any of 1..512, END at N-1, no
+loop or one LOOP at any address, so L = N + (count - 1) x body + 8. ``latency`` takes any count
+1..1,024 with bodies of 3..7 instructions, ``latency_body`` counts 1..8 with bodies of 3..509,
+``latency_b16`` and ``latency_b32`` any count with a body of 16 or 32 (the loops of the FIR and
+DCT programs); the words at N and above are free. The loader, both AXI masters and the datapath flags are free inputs
+of the controller, so every slave behaviour (ready, latency, response, RLAST, stray beats) is
+included; reset, ``enable`` and ``frame_tick`` are free too. Nested loops, and counts or bodies
+outside these ranges, are left to simulation. Faults planted on copies (result one cycle late,
+one extra loop iteration, overrun set by an accepted tick) fail the proof; the first and the
+third also fail the twin, in ``dct_main`` and ``dct_ticks``.
+
+``make mutants`` applies the 30 deliberate one-line faults of ``tests/mutants/mutants.tsv`` to
+copies and runs each against the test named in the table.

@@ -96,7 +96,7 @@ Measured figures (targets are the requirements'):
 | `usp_xbar_wr` cells, trimmed / all-ones | 6 / 258 | reported | `make elab` |
 | RTL line / branch coverage (17 points excluded, each with its reason) | 100 % / 100 % (93.1 % / 96.7 % before exclusions) | 90 % | `make coverage` |
 | test-plan cover points hit | 42 of 42 | all | `make coverage` |
-| control properties proved by SymbiYosys (each also run as SVA in Verilator) | 23 | key properties | `make formal` |
+| control properties proved by SymbiYosys (each also run as SVA in Verilator) | 28 | key properties | `make formal` |
 | one-line RTL mutants killed | 29 of 30, 1 waived | survivors <= 2 waived | `make mutants` |
 | 80 MHz on IHP SG13G2, setup, after global route, slow / fast corner | worst slack +1.20 ns / +5.78 ns | >= 0 | `make pnr` (not part of CI; `5_global_route.rpt`) |
 | 80 MHz, hold, after detailed route, slow / fast | -0.21 ns (7 endpoints) / -0.19 ns (32 endpoints), all at SRAM macro inputs | >= 0 | `make pnr` (routed database, extracted with the platform's RC rules) |
@@ -122,6 +122,11 @@ Each line: what, and why.
   without a generated straight-line program.
 - The formal proof that the loop stack never overflows (S4 in `formal/seq_stack.sby`) covers
   programs of up to 24 instructions; simulation covers longer ones.
+- The formal latency proof (F1..F4, `formal/latency*.sby`) covers programs of up to 512
+  instructions with no loop or one loop: any count 1..1,024 with a body of 3..7, 16 or 32
+  instructions, and bodies up to 509 with counts 1..8. Nested loops and other count and body
+  pairs are covered by simulation only: with both free at full width the induction step did
+  not finish in ten minutes.
 - Coverage is Verilator line and branch coverage; continuous assignments, toggles and
   expressions are not measured.
 - Icarus runs the top-level bench without the bound checkers (its `bind` and concurrent
