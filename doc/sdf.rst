@@ -68,7 +68,8 @@ unit                  prefix    role
 ====================  ========  ================================================================
 
 Naming follows the engine: a wire is named after the unit that drives it, flop outputs end in
-``_q``. At the top, per-channel wires are packed buses with channel *c* at ``c*w +: w``.
+``_q``, except the register bank's setting outputs, which carry their field names
+(``regs_df_ord``). At the top, per-channel wires are packed buses with channel *c* at ``c*w +: w``.
 Shared definitions are in ``rtl/sdf/include/sdf_defs.vh`` (localparams, included inside each
 module body); ``model/sdf/sdf_defs.py`` carries the same numbers. The file list is
 ``rtl/sdf/sdf.f``.
@@ -358,7 +359,7 @@ addr    register    access  fields                                              
 0x008   SYNC_CMD    W       0 SW_SYNC: writing 1 is a sync event (5.3); reads 0          0
 0x00C   FIFO_CTRL   RW      4:0 FIFO_THR: level interrupt at level >= THR; 0 off         0
 0x010   FIFO_STAT   RO      4:0 LEVEL, samples held (0..16)                              0
-0x014   IRQ_SUM     RO      7:0 channel c has an enabled status bit set;                 0
+0x014   IRQ_SUM     RO      7:0 channel c has an enabled STATUS or STATUS2 bit set;      0
                             8 FIFO level condition enabled and true
 0x020   STATUS      W1C     7:0 CMP_HI, 15:8 CMP_LO, 23:16 LOSS, 31:24 STUCK (bit c)     0
 0x024   STATUS2     W1C     7:0 OVF (bit c)                                              0
