@@ -94,8 +94,8 @@ the file list (``rtl/usp_trimmed.f``, ``rtl/usp_full.f``) through the include pa
 
 All inputs are synchronous to ``clk`` except ``rst_n``. Every output is a flop output, a
 constant, or (``m_axi_rready`` only) one AND-OR gate of flop outputs (the read master's
-out-of-reset enable, burst state and the loader's throttle, 6.8); no input reaches an output combinationally. All are 0
-in reset.
+out-of-reset enable, burst state and the loader's throttle, 6.8); no input reaches an output
+combinationally. All are 0 in reset.
 
 =======================  ===  =====  ===========================================================
 pin                      dir  width  meaning
