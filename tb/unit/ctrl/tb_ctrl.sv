@@ -983,7 +983,7 @@ module tb_ctrl;
     // ---------------- sticky flags and error code clear at the next enable rise
     set_cfg(2);
     arm(20, 0);
-    sat_pct = 50;
+    sat_pct = 1000;  // every RUN cycle: the sticky check must not rest on chance
     frame_after(280);
     tick_at(m_T + 5, 1);  // overrun (after the accepted tick of up to 3 cycles has fallen)
     frame_after(10);
