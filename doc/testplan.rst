@@ -145,11 +145,12 @@ bus read after the error, and the code held after enable falls.
 
 Random programs. ``make rand-tests`` (part of ``make top-tests``) runs the cases of
 ``tb/top/rand_tests.txt``, each drawn from a fixed seed by ``model/usp_randcases.py`` with the
-generator ``model/usp_randprog.py``: 32 programs that use only the links of the trimmed mask
-(run on both builds, dumps compared byte for byte), 18 that use every link (all-ones build only)
-and 13 illegal images (both builds), 63 cases and 108 runs in all; 12 of the trimmed-links
-programs, 8 of the all-links ones and 6 of the illegal images have a rotating register region
-(``rot on`` in the list).
+generator ``model/usp_randprog.py``: 33 programs that use only the links of the trimmed mask
+(run on both builds, dumps compared byte for byte), 19 that use every link (all-ones build only)
+and 13 illegal images (both builds), 65 cases and 111 runs in all; 12 of the trimmed-links
+programs, 8 of the all-links ones and 6 of the illegal images draw a rotating register region
+(``rot on`` in the list), and rnd_t33 and rnd_f19 fix RSZ at 31, the class no drawn case
+reached.
 
 * Legal programs. Loop layouts: none, one, two in sequence, nested to depth 2 (one or two inner
   loops, an inner loop right behind the outer LOOP and one ending one word before the outer
@@ -233,7 +234,8 @@ latency edges of 4.4, operand hold, write-port fan-out      rnd_t*, rnd_f*
 loops: counts 1 and 1,024, nesting, minimum body (4.8)      rnd_t*, rnd_f*
 read ports 2 and 3, every link of the all-ones build        rnd_f*
 OP, ROT, WCONF, LOOP at the top; REG, UNIT, END, LINK       rnd_bad_*
-rotating register region: RSZ classes, steps (4.10)         rnd_t21..32, rnd_f11..18
+rotating register region: RSZ classes, steps (4.10)         rnd_t21..33, rnd_f11..19,
+                                                            fir_main
 =========================================================  ===============================
 
 4. Bound invariants (Verilator only)
@@ -328,12 +330,6 @@ defined (it holds back the queued drain, one write burst outstanding). A slave t
 the remaining beats of a burst it has not ended (no RLAST, fewer than ARLEN + 1 beats) is not
 run: the master must wait for them (section 6.8).
 
-The rotating register region (specification 4.10) does not run at the top yet: the RTL rejects an
-image with RSZ > 0 with HEADER and does not check rule ROT, so the random cases with rotation
-and the ROT images are listed in ``tests/known_failures.txt``, and the cover points of rotation
-(a step, a base wrap, the RSZ classes, ``c_err_rot``) are not in ``tb_top_cover.sv``: they need
-``usp_rot``'s base and the loader's RSZ, which the RTL does not have.
-
 8. Coverage
 ===========
 
@@ -341,7 +337,8 @@ and the ROT images are listed in ``tests/known_failures.txt``, and the cover poi
 bench ``tb/unit/loader_abort`` and ``tb_top`` on both link masks with Verilator
 ``--coverage-line --coverage-user``, runs them with the seeds of ``make test`` (unit tests:
 seeds 1 and 2; top tests: every line of ``tb/top/tests.txt`` with its own plusargs, on the
-trimmed and the full build), merges the data with ``verilator_coverage --write`` into
+trimmed and the full build, and every run of ``tb/top/rand_tests.txt`` on its builds with the
+plusargs and pass rule of ``tb/top/rand.mk``), merges the data with ``verilator_coverage --write`` into
 ``build/coverage/merged.dat``, annotates the sources into ``build/coverage/annotate/`` and runs
 ``tb/coverage_report.py``. The report lists line, branch and combined figures per RTL file and
 in total, the uncovered points (``build/coverage/uncovered.txt``) and the cover points below.
@@ -504,9 +501,21 @@ cover point                         scenario                                    
 ``c_link_w2_mac0``                  write link 30: write port 2 from MAC0         rnd_f*
 ``c_link_w2_mac1``                  write link 31: write port 2 from MAC1         rnd_f*
 ``c_link_w2_alu``                   write link 32: write port 2 from ALU          rnd_t*, rnd_f*
+``c_rot_step``                      a non-zero rot.step applied in D              rnd_t21..33, rnd_f11, rnd_f13..19, fir_main
+``c_rot_base_wrap``                 a step with RRB + step >= RSZ (base wraps)    rnd_t21..24, rnd_t26..33, rnd_f11, rnd_f13..15, rnd_f17..19, fir_main
+``c_rot_rd_wrap``                   a read port in use names q < RSZ with         rnd_t21, rnd_t22, rnd_t25..33, rnd_f11, rnd_f13..19, fir_main
+                                    q + RRB >= RSZ (the name wraps to the bottom)
+``c_rot_wr_moved``                  a write port enabled with a destination       rnd_t22, rnd_t23, rnd_t25..33, rnd_f11, rnd_f13..19, fir_main
+                                    q < RSZ while RRB != 0
+``c_rot_rsz_off``                   RSZ 0, a register code in use                 rnd_t01..20, rnd_f01..10, DCT tests
+``c_rot_rsz_1``                     RSZ 1, code 0 in use                          rnd_f12
+``c_rot_rsz_small``                 RSZ 2..8, a region code in use                rnd_t21, rnd_t23, rnd_t27, rnd_t31, rnd_f14
+``c_rot_rsz_mid``                   RSZ 9..30, a region code in use               rnd_t22, rnd_t28..30, rnd_t32, rnd_f11, rnd_f13, rnd_f15, fir_main
+``c_rot_rsz_31``                    RSZ 31, a region code in use                  rnd_t33, rnd_f19
+``c_rot_rsz_32``                    RSZ 32 (every register rotates), code in use  rnd_t25, rnd_t26, rnd_f16..18
 ==================================  ============================================  ===============
 
-The ``c_isa_*`` and ``c_link_*`` points watch the word in D (``seq_valid_d``), the crossbar
+The ``c_isa_*``, ``c_link_*`` and ``c_rot_*`` points watch the word in D (``seq_valid_d``), the crossbar
 enables and the FU flags, so they count what the engine executed. The coefficient write path and
 the loader's abort paths are covered by the unit tests (``validate``, ``loader``,
 ``loader_abort``) rather than at the top.

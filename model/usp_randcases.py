@@ -6,10 +6,11 @@ Usage: python3 model/usp_randcases.py LIST OUTDIR [-j JOBS] [--only NAME ...]
 Each list line is ``name kind seed rot mask...``: kind ``trimmed`` (links of the trimmed mask,
 legal on both builds), ``full`` (every link, all-ones build only) or ``bad-<CLASS>`` (a
 trimmed-links program with one field of one word changed into error class CLASS, with the
-code and index the packer predicts for each build); rot ``on`` or ``off`` (rotating register
-region drawn at random, or RSZ 0). Writes OUTDIR/<name>/ image.hex, frames.hex, expect.hex,
-flags.hex, case.txt (with the program's figures) and run.args (the test's plusargs: seed,
-tick count, random bus timing, bases and stride), and OUTDIR/rand_summary.txt.
+code and index the packer predicts for each build); rot ``on``, ``off`` or a number (rotating
+register region drawn at random, RSZ 0, or that RSZ). Writes OUTDIR/<name>/ image.hex,
+frames.hex, expect.hex, flags.hex, case.txt (with the program's figures) and run.args (the
+test's plusargs: seed, tick count, random bus timing, bases and stride), and
+OUTDIR/rand_summary.txt.
 """
 
 import argparse
@@ -48,11 +49,17 @@ def parse_list(path):
             if kind not in ("trimmed", "full") and not (
                     kind.startswith("bad-") and kind[4:] in rp.ERROR_CLASSES):
                 raise ValueError("%s: unknown kind %s" % (where, kind))
-            if rot not in ("on", "off") or any(m not in MASKS for m in masks):
-                raise ValueError("%s: rot on/off and masks trimmed/full expected" % where)
+            if rot in ("on", "off"):
+                rotation = rot == "on"
+            elif rot.isdigit() and int(rot) <= isa.RSZ_MAX:
+                rotation = int(rot)
+            else:
+                rotation = None
+            if rotation is None or any(m not in MASKS for m in masks):
+                raise ValueError("%s: rot on/off/RSZ and masks trimmed/full expected" % where)
             if kind == "full" and masks != ["full"]:
                 raise ValueError("%s: an all-links program runs on the full build only" % where)
-            entries.append({"name": name, "kind": kind, "seed": int(seed), "rot": rot == "on",
+            entries.append({"name": name, "kind": kind, "seed": int(seed), "rot": rotation,
                             "masks": masks})
     names = [e["name"] for e in entries]
     if len(set(names)) != len(names):
@@ -88,7 +95,7 @@ def build_case(entry, outdir, trimmed_mask):
     kind = entry["kind"]
     flavour = "full" if kind == "full" else "trimmed"
     rotation = entry["rot"]
-    if rotation and kind == "bad-ROT":
+    if rotation is True and kind == "bad-ROT":
         rotation = rng.choice((1, rng.randint(2, 31), 31))  # a region a step can overrun
     prog = rp.generate(seed, flavour, trimmed_mask, n_frames=ticks, rotation=rotation,
                        frames=frames_by_n)

@@ -61,6 +61,11 @@ module usp_top_cover (
     input logic [  4:0] top_mac1_shift_d,
     input logic [  3:0] top_alu_op_d,
     input logic [  1:0] top_alu_am_d,
+    input logic [  5:0] ldr_rsz,
+    input logic [  4:0] top_rstep_d,
+    input logic [ 19:0] top_ra_d,
+    input logic [ 14:0] top_wdst_d,
+    input logic [  4:0] rot_rrb_q,
     input logic         mac0_sat_q,
     input logic         mac1_sat_q,
     input logic         alu_sat_q
@@ -558,6 +563,70 @@ module usp_top_cover (
   cover property (@(posedge clk) disable iff (!rsync_rst_n) cov_wr_link_d[7]);
   c_link_w2_alu :
   cover property (@(posedge clk) disable iff (!rsync_rst_n) cov_wr_link_d[8]);
+
+  // ------------------------------------------------------------ rotating register region (4.10)
+  // Logical codes of the instruction in D against the base it sees; hit by the random programs
+  // with a region (tb/top/rand_tests.txt, rot on or a fixed RSZ) and fir_main.
+  logic       cov_rot_step_d;  // a non-zero step applied at the end of this D
+  logic       cov_rot_code_use_d;  // a read port in use or a write port enabled
+  logic       cov_rot_region_use_d;  // ... naming a code inside the region
+  logic [3:0] cov_rot_rd_wrap_d;  // read port p in use, region code with q + RRB >= RSZ
+  logic [2:0] cov_rot_wr_moved_d;  // write port w enabled, region destination, RRB != 0
+
+  assign cov_rot_step_d = seq_valid_d && !ctrl_seq_start && top_rstep_d != 5'd0;
+
+  always_comb begin
+    integer p;
+    integer w;
+    logic [5:0] code;
+    cov_rot_code_use_d   = 1'b0;
+    cov_rot_region_use_d = 1'b0;
+    for (p = 0; p < 4; p = p + 1) begin
+      code = {1'b0, top_ra_d[5*p+:5]};
+      cov_rot_rd_wrap_d[p] = cov_rd_port_d[p] && code < ldr_rsz &&
+          code + {1'b0, rot_rrb_q} >= ldr_rsz;
+      if (cov_rd_port_d[p]) begin
+        cov_rot_code_use_d = 1'b1;
+        if (code < ldr_rsz) cov_rot_region_use_d = 1'b1;
+      end
+    end
+    for (w = 0; w < 3; w = w + 1) begin
+      code = {1'b0, top_wdst_d[5*w+:5]};
+      cov_rot_wr_moved_d[w] = xwr_wp_en_d[w] && code < ldr_rsz && rot_rrb_q != 5'd0;
+      if (xwr_wp_en_d[w]) begin
+        cov_rot_code_use_d = 1'b1;
+        if (code < ldr_rsz) cov_rot_region_use_d = 1'b1;
+      end
+    end
+  end
+
+  c_rot_step :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n) cov_rot_step_d);
+  c_rot_base_wrap :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n)
+      cov_rot_step_d && {1'b0, rot_rrb_q} + {1'b0, top_rstep_d} >= ldr_rsz);
+  c_rot_rd_wrap :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n) |cov_rot_rd_wrap_d);
+  c_rot_wr_moved :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n) |cov_rot_wr_moved_d);
+  // region size classes, each with a register code of the region in use (off: any code)
+  c_rot_rsz_off :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n) ldr_rsz == 6'd0 && cov_rot_code_use_d);
+  c_rot_rsz_1 :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n)
+      ldr_rsz == 6'd1 && cov_rot_region_use_d);
+  c_rot_rsz_small :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n)
+      ldr_rsz >= 6'd2 && ldr_rsz <= 6'd8 && cov_rot_region_use_d);
+  c_rot_rsz_mid :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n)
+      ldr_rsz >= 6'd9 && ldr_rsz <= 6'd30 && cov_rot_region_use_d);
+  c_rot_rsz_31 :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n)
+      ldr_rsz == 6'd31 && cov_rot_region_use_d);
+  c_rot_rsz_32 :
+  cover property (@(posedge clk) disable iff (!rsync_rst_n)
+      ldr_rsz == 6'd32 && cov_rot_region_use_d);
 
 endmodule
 
