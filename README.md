@@ -94,16 +94,22 @@ Measured figures (targets are the requirements'):
 | Yosys generic cells, trimmed / all-ones build | 20,739 / 24,211 | reported, no threshold | `make elab` |
 | `usp_xbar_rd` cells, trimmed / all-ones | 6 / 725 | reported | `make elab` |
 | `usp_xbar_wr` cells, trimmed / all-ones | 6 / 258 | reported | `make elab` |
-| RTL line / branch coverage (17 points excluded, each with its reason) | 100 % / 100 % (93.1 % / 96.7 % before exclusions) | 90 % | `make coverage` |
-| test-plan cover points hit | 42 of 42 | all | `make coverage` |
+| RTL line / branch coverage over `rtl/*.v`, unit, top and random runs (17 points excluded, each with its reason) | 100 % / 100 %: 127 of 127 lines, 248 of 248 branches (93.4 % / 96.9 % before exclusions) | 90 % | `make coverage` |
+| test-plan cover points hit (rotating region included) | 138 of 138 | all | `make coverage` |
 | control properties proved by SymbiYosys (each also run as SVA in Verilator) | 23 | key properties | `make formal` |
-| one-line RTL mutants killed | 29 of 30, 1 waived | survivors <= 2 waived | `make mutants` |
+| one-line RTL mutants killed (15 control, 15 datapath) | 29 of 30, 1 waived | survivors <= 2 waived | `make mutants` |
 | 80 MHz on IHP SG13G2, setup, after global route, slow / fast corner | worst slack +1.20 ns / +5.78 ns | >= 0 | `make pnr` (not part of CI; `5_global_route.rpt`) |
 | 80 MHz, hold, after detailed route, slow / fast | -0.21 ns (7 endpoints) / -0.19 ns (32 endpoints), all at SRAM macro inputs | >= 0 | `make pnr` (routed database, extracted with the platform's RC rules) |
 | routing | every net routed, 0 router DRC violations, 34,276 cells + 5 macros on 1.8 x 1.3 mm | clean | `make pnr` |
 
 The 559 cycles are 551 executed instructions plus the fixed 8 of the pipeline (specification
 section 9); both programs use the same schedule (specification section 12).
+
+The coverage, cover-point and mutant rows were measured with the rotating register region, the
+RLAST-ended read bursts and the stray-beat fault in the RTL (`make coverage`, `make mutants`;
+also `make rand-tests` and `make lint`). The other rows date from before those changes: `make
+formal`, `make elab`, `make model-test`, the Icarus runs of `make top-tests` and `make pnr` were
+not re-run with them.
 
 CI (`.ci/run`) runs `make lint test elab coverage formal mutants`.
 
