@@ -39,10 +39,12 @@ setup:
 # ------------------------------------------------------------------ lint
 # Waivers, each with its reason:
 #  Verilator UNUSEDPARAM and slang unused-parameter: every module includes the shared
-#  usp_defs.vh, so most of its localparams are unused in any one module by design.
+#  usp_defs.vh (sdf_defs.vh in rtl/sdf/), so most of its localparams are unused in any one
+#  module by design.
 VL_LINT_WAIVERS    := -Wno-UNUSEDPARAM
 SLANG_LINT_WAIVERS := -Wno-unused-parameter
-FMT_FILES := $(RTL_SRC) $(wildcard rtl/include/*.vh rtl/include/*/*.vh) $(TB_SRC)
+SDF_SRC   := $(wildcard rtl/sdf/*.v rtl/sdf/include/*.vh)
+FMT_FILES := $(RTL_SRC) $(wildcard rtl/include/*.vh rtl/include/*/*.vh) $(TB_SRC) $(SDF_SRC)
 lint:
 	@for m in $(MASKS); do \
 	  echo "== verilator --lint-only -Wall ($$m)"; \
@@ -50,6 +52,10 @@ lint:
 	  echo "== slang ($$m)"; \
 	  $(SLANG) -q -f rtl/usp_$$m.f --top usp_top -Wextra $(SLANG_LINT_WAIVERS) --error-limit=0 || exit 1; \
 	done
+	@echo "== verilator --lint-only -Wall (sdf)"
+	@$(VERILATOR) --lint-only -Wall $(VL_LINT_WAIVERS) -f rtl/sdf/sdf.f --top-module sdf_top
+	@echo "== slang (sdf)"
+	@$(SLANG) -q -f rtl/sdf/sdf.f --top sdf_top -Wextra $(SLANG_LINT_WAIVERS) --error-limit=0
 	@echo "== verible-verilog-format --verify"
 	@bad=0; for f in $(FMT_FILES); do \
 	  $(VERIBLE_FMT) --verify $$f > /dev/null 2>&1 || { echo "needs formatting: $$f"; bad=1; }; \
@@ -117,6 +123,8 @@ elab:
 	  echo "== yosys elaboration checks ($$m)"; \
 	  MASK=$$m PDK_ROOT=$(PDK_ROOT) $(YOSYS) -q -l $(BUILD)/elab/$$m.log -c flow/elab.tcl || exit 1; \
 	done
+	@echo "== yosys elaboration checks (sdf)"
+	@$(YOSYS) -q -l $(BUILD)/elab/sdf.log -c flow/sdf_elab.tcl
 	@$(PYTHON) flow/report_cells.py $(BUILD)/elab
 	@echo "elab: PASS"
 
@@ -150,3 +158,35 @@ pnr:
 	@mkdir -p $(BUILD)/pnr
 	$(MAKE) -C $(BUILD)/pnr -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/flow/config.mk \
 	    REPO_ROOT=$(CURDIR) NUM_CORES=$(JOBS) WORK_HOME=$(CURDIR)/$(BUILD)/pnr
+
+# ------------------------------------------------------------------ sdf synthesis and timing
+# sdf-synth: the stock flow's synthesis of sdf_top (two cores) and its cell count;
+# sdf-sta: OpenSTA on that netlist at the slow corner, data pins only (before placement).
+.PHONY: sdf-synth sdf-sta
+STA          ?= sta
+SDF_SYNTH    := $(BUILD)/sdf_synth
+SDF_PLATFORM := ihp-sg13g2
+SDF_NETLIST  := $(SDF_SYNTH)/results/$(SDF_PLATFORM)/sdf_top/base/1_2_yosys.v
+SDF_STAT     := $(SDF_SYNTH)/reports/$(SDF_PLATFORM)/sdf_top/base/synth_stat.txt
+SDF_SLOW_LIB  = $(FLOW_HOME)/platforms/$(SDF_PLATFORM)/lib/sg13g2_stdcell_slow_1p08V_125C.lib
+sdf-synth:
+	@test -n "$(FLOW_HOME)" || { echo "sdf-synth: FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(SDF_SYNTH)
+	$(MAKE) -C $(SDF_SYNTH) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/flow/sdf/config.mk \
+	    REPO_ROOT=$(CURDIR) NUM_CORES=2 WORK_HOME=$(CURDIR)/$(SDF_SYNTH) synth
+	@cells=$$(awk '/^ +[0-9]+ +[^ ]+ +cells$$/ {print $$1}' $(SDF_STAT) | tail -1); \
+	  bufs=$$(awk '/^ +[0-9]+ +[^ ]+ +sg13g2_buf_/ {n += $$1} END {print n + 0}' $(SDF_STAT)); \
+	  flops=$$(awk '/^ +[0-9]+ +[^ ]+ +sg13g2_s?dfr/ {n += $$1} END {print n + 0}' $(SDF_STAT)); \
+	  area=$$(awk '/Chip area/ {print $$NF}' $(SDF_STAT) | tail -1); \
+	  test -n "$$cells" -a -n "$$area" \
+	    || { echo "sdf-synth: no cell count in $(SDF_STAT)"; exit 1; }; \
+	  echo "sdf-synth: sdf_top $$cells cells ($$bufs buffers, $$flops flops), $$area um2"
+
+sdf-sta: sdf-synth
+	@NETLIST=$(SDF_NETLIST) LIBERTY=$(SDF_SLOW_LIB) \
+	    $(STA) -no_splash -exit flow/sdf/sta.tcl > $(SDF_SYNTH)/sta.log 2>&1 \
+	    || { tail -20 $(SDF_SYNTH)/sta.log; echo "sdf-sta: FAIL"; exit 1; }
+	@sed -n '/== worst setup path/,/== worst hold path/p' $(SDF_SYNTH)/sta.log | head -120
+	@grep -q "^sdf-sta: worst setup slack" $(SDF_SYNTH)/sta.log \
+	    || { echo "sdf-sta: no slack line"; exit 1; }
+	@grep "^sdf-sta: worst setup slack" $(SDF_SYNTH)/sta.log

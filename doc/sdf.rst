@@ -123,8 +123,8 @@ in both modes: ``cap_valid_q`` is high for the one cycle after *c_k*, with ``cap
 4.1 Internal mode (CLK.MODE = 0)
 --------------------------------
 
-``sdf_clkgen`` divides clk by ``2H``, ``H = GCTRL.MCLK_DIV + 2`` (ratio 4..128, 20 MHz down to
-625 kHz): ``sdf_mclk_out`` rises at edge *e*, falls at *e + H*, rises again at *e + 2H*. *H* is
+``sdf_clkgen`` divides clk by ``2H``, ``H = GCTRL.MCLK_DIV + 2`` (ratio 4..130, 20 MHz down to
+615 kHz): ``sdf_mclk_out`` rises at edge *e*, falls at *e + H*, rises again at *e + 2H*. *H* is
 taken at each rising edge, so a new MCLK_DIV acts from the next period. MCLK_EN 0 -> 1 written
 at edge *w* gives the first rising edge at *w + 1*. MCLK_EN 1 -> 0 lets the current period finish
 (high and low phase) and the output stays low; set again before that, it runs on seamlessly.
@@ -194,7 +194,8 @@ cycle (the cycle after *c_k*) is one in which the filter runs and has started:
 
 * Start: EN and DF_EN become 1 with a CTRL write ending at edge *w*: bit 0 is the first bit with
   ``c_k >= w`` (the capture itself starts at *w + 1* when EN rises in that write). With
-  CTRL.SYNC_EN = 1 at the start, the filter waits for the first sync event instead.
+  CTRL.SYNC_EN = 1 at the start, the filter waits for the first sync event instead; a CTRL
+  write ending at *w* that clears SYNC_EN while it waits starts it as above (``c_k >= w``).
 * Sync event: a rising edge on ``sdf_sync_in`` (first synchronizer flop high at edge *g*, low at
   *g - 1*) or a write of SYNC_CMD.SW_SYNC ending at edge *w*. ``regs_sync_pulse`` is high in the
   cycle after edge *g + 2* (pin) or *w* (software). Every channel whose filter runs and has
@@ -226,8 +227,9 @@ edge     stage (service cycle ends at edge a)
 c+1..4   ``sdf_integ``: integrator *s* updated at *c + s*; bits are pipelined, not blocked
 c+5      snapshot of ``I_N`` with newest bit and tags; request pending (``integ_req_q``)
 a        service cycle is the one after edge a, a in c+5 .. c+12: slot = channel, ``comb_ack``
-a+1      snapshot, history, ORD, OFS, SHIFT of the channel registered
-a+2..5   comb stage *s* at *a + 1 + s* (stages above N pass the value), history write-back
+a+1      snapshot, ORD, OFS, SHIFT of the channel registered
+a+2..5   comb stage *s* at *a + 1 + s* reads and rewrites the channel's ``z_s`` (stages above N
+         pass the value)
 a+6      33 -> 34-bit fix-up (5.2), ``raw - DF_OFS`` (35 bits)
 a+7      arithmetic shift, saturation: ``comb_valid_q`` for one cycle
 a+8      FIFO write
@@ -235,7 +237,7 @@ a+8      FIFO write
 
 Latency bound (checked by the tests): the sample is presented on ``sdf_out_*`` no later than
 edge ``c_k + SDF_DF_LAT_MAX`` (24) after the capture of its last bit, when the FIFO is empty and
-the sink ready. The table gives ``c_k + 13 .. c_k + 21``; the exact value depends on the slot.
+the sink ready. The table gives ``c_k + 13 .. c_k + 20``; the exact value depends on the slot.
 
 6. Comparator filter
 ====================
@@ -296,8 +298,9 @@ detected active edge of ``sdf_mclk_in[c]`` in external mode.
   *w* of the CTRL write that set EN. With no capture at edges *c + 1 .. c + T*, live LOSS sets at
   edge *c + T + 1*; the next capture *c'* clears it at *c' + 1*.
 * Stuck data, SUP.STUCK_N = N (8 bits, 0 = off): the run length counts equal consecutive captured
-  bits since EN (first bit: 1; saturates at 255). Live STUCK sets at ``c_k + 1`` when bit *k* makes
-  the run reach N, and clears at ``c_j + 1`` for the next bit *j* that differs.
+  bits since EN (first bit: 1; saturates at 255). Live STUCK is the run of the last bit at least
+  N: it sets at ``c_k + 1`` when bit *k* makes the run reach N, and clears at ``c_j + 1`` for the
+  next bit *j* that differs (with N = 1 it stays set from the first bit on).
 
 Sticky LOSS and STUCK set one edge after their live flag rises, ``SDF_SUP_LAT`` = 2 edges after
 *c + T* (loss) or *c_k* (stuck); ``sdf_irq`` rises one edge later.
@@ -332,7 +335,7 @@ cycle) a sink ready 3 cycles in 4 does.
 ----------------
 
 ``PREADY`` is always 1. ``PRDATA`` and ``PSLVERR`` are flops loaded at the edge that ends the
-setup phase and cleared at the edge that ends the access phase; a write acts at the edge that
+setup phase and cleared at the edge that ends the access phase (``PRDATA`` is 0 for a write); a write acts at the edge that
 ends the access phase. Byte lanes with ``PSTRB`` 0 keep their bits; range checks look at the
 merged word. Reserved bits read 0 and ignore writes. ``PSLVERR`` = 1, with no state change, for:
 

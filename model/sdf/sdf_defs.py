@@ -46,7 +46,7 @@ THR_W = 16  # signed thresholds
 HYST_W = 16  # unsigned hysteresis
 
 # ---------------------------------------------------------------- clocks, supervision
-MCLK_DIV_W = 6  # ratio 2 x (MCLK_DIV + 2) = 4..128
+MCLK_DIV_W = 6  # ratio 2 x (MCLK_DIV + 2) = 4..130
 MCLK_HALF_OFS = 2  # half period H = MCLK_DIV + 2
 SDLY_W = 7  # internal sample delay 0..127
 TIMEOUT_W = 16  # missing-clock timeout, clk cycles, 0 off
@@ -90,6 +90,7 @@ A_LIVE = 0x030
 A_CH_BASE = 0x100
 A_CH_STRIDE = 0x020
 A_CH_END = 0x200  # first address after the channel blocks
+A_CH_OFS_W = 5  # offset bits inside a channel block (stride 0x20)
 O_CTRL = 0x00
 O_CLK = 0x04
 O_DF = 0x08
