@@ -109,12 +109,13 @@ $(BUILD)/vectors/validate_%.txt: model/usp_image.py model/usp_isa.py rtl/include
 unit-validate: $(VECTORS)
 
 # top-tests: see tb/top/top.mk (random ones: tb/top/rand.mk); coverage: tb/coverage.mk;
-# formal: formal/formal.mk
+# formal: formal/formal.mk; sigma-delta front end unit tests: tb/sdf/unit/units.mk
 -include tb/top/top.mk
 -include tb/coverage.mk
 -include tb/top/rand.mk
 -include formal/formal.mk
 -include tests/mutants/mutants.mk
+-include tb/sdf/unit/units.mk
 
 # ------------------------------------------------------------------ elab
 elab:
