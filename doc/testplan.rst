@@ -461,3 +461,85 @@ rst_sync        usp_rst_sync            asynchronous assert, release after two e
 concurrent-SVA twin in Verilator (``tb/unit/formal_sva_<unit>/``). ``make mutants`` applies the
 30 deliberate one-line faults of ``tests/mutants/mutants.tsv`` to copies and runs each against
 the test named in the table.
+
+10. Sigma-delta front end unit tests
+====================================
+
+``make unit-tests`` also runs one Verilator bench per unit of the sigma-delta front end
+(``tb/sdf/unit/<unit>/``, rules in ``tb/sdf/unit/units.mk``, ``make unit-sdf_<unit>`` for one):
+seeds 1 and 2, random initial state, assertions on, a cycle watchdog, reset in operation. Each
+bench compares the unit every cycle with a reference written in the bench from the sigma-delta
+front end specification (section numbers below are that document's); the boxcar reference of
+``tb/sdf/unit/sdf_unit_ref.svh`` convolves the bits directly with ``h_N`` built by repeated
+convolution. The benches bind no checkers: the bound checkers of the front end belong to its
+top-level bench.
+
+===============  ===================  ==========================================================
+test             unit                 reference and what it checks
+===============  ===================  ==========================================================
+sdf_rst_sync     sdf_rst_sync         asynchronous assert without a clock edge, release after
+                                      exactly two edges, no glitch; reset edges and pulses at
+                                      random points of the period (10.1)
+sdf_sync         sdf_sync             widths 17 and 1: each output the input sampled two edges
+                                      earlier, 0 in reset and for two edges after release,
+                                      changes only at an edge; inputs and reset moving at random
+                                      points of the period, glitches shorter than a cycle (4)
+sdf_clkgen       sdf_clkgen           edge-by-edge divider reference: rise at e, fall at e + H,
+                                      next rise at e + 2H with H taken per period, MCLK_EN on at
+                                      w rises at w + 1, off finishes the period, on again before
+                                      its end runs on; strobe at e + SDLY + 2, none for SDLY >=
+                                      2H; ratios 4 and 130 measured directly; MCLK_DIV changed
+                                      mid-period (4.1)
+sdf_capture      sdf_capture          internal strobe and external edge detection on both
+                                      polarities, bit of one edge earlier, EN gating, first
+                                      edge after enable, bit held between captures; modulator
+                                      clocks faster than the specification allows (4, 10.3)
+sdf_integ        sdf_integ            snapshot = I_N at the last bit modulo 2^33, from the direct
+                                      convolution (N-fold running sum of raw); request at c_k +
+                                      5 with newest, fresh, emit and first, held until the ack
+                                      (random delays 0..7); start, waiting for sync and clearing
+                                      SYNC_EN, sync restart swept -3..6 edges around a window's
+                                      last bit, stop swept 0..14 edges after it (c_k <= w - 12
+                                      delivered, >= w - 4 not); sinc4 R = 256 full scale (5.1
+                                      to 5.4, 10.4)
+sdf_comb         sdf_comb             eight generators with their own bitstreams: every output
+                                      sat16(floor((raw - DF_OFS) / 2^SHIFT)) with raw from the
+                                      direct convolution, so combs, history, fresh start and the
+                                      +2^32 fix-up are checked; comb_ack exactly at slot =
+                                      channel, slot 0 after reset; comb_valid_q at a + 7;
+                                      no output for emit = 0; ORD, OFS, SHIFT of the service
+                                      cycle; back to back requests (one output per cycle);
+                                      offsets and shifts at their ends (5.2, 5.4, 10.5)
+sdf_cmp          sdf_cmp              direct convolution with h_Nc and a reference of the HI
+                                      and LO hysteresis state machines, flags at c_k + 7, first
+                                      compared output m = Nc - 1, flags 0 from the first edge
+                                      without run; +-32768 with the fix-up, HYST 65535 (18-bit
+                                      arithmetic), inverted thresholds, modulator bitstreams
+                                      (6)
+sdf_supervise    sdf_supervise        LOSS at c + T + 1 and cleared at c' + 1, from the EN edge
+                                      too; STUCK = run since EN >= N, the run saturating at
+                                      255 (600 equal bits with N = 255); T = 1, 65535; N = 1;
+                                      settings 0 off; captures two cycles apart (7)
+sdf_fifo         sdf_fifo,            queue model: drop at 16 held even when the head leaves,
+                 sdf_fifo_mem         fifo_drop_q pulse, GAP on the channel's next written
+                                      sample, order, payload, level, valid and payload held
+                                      until ready, a held sample presented within 4 cycles;
+                                      memory writes are accepted words in order (word layout);
+                                      0.5 samples per cycle with a sink ready 3 cycles in 4
+                                      loses none; the storage alone: write at the edge,
+                                      combinational read (8, 10.8)
+sdf_regs         sdf_regs             register model typed from the tables: every reset value,
+                                      RW, RW* (locked while EN = 1), RO, W1C, W, reserved bits,
+                                      PSTRB merging and range checks on the merged word, every
+                                      PSLVERR case with no state change, PRDATA and PSLVERR at
+                                      the end of setup (PRDATA 0 for writes), PREADY 1; sticky
+                                      status on rises and drop pulses, set at the clearing edge
+                                      stays set, DATA, sync pulse (SW_SYNC, pin edge), IRQ_SUM,
+                                      sdf_irq one edge behind, every regs_* output; random
+                                      legal and illegal traffic, back to back and with idle
+                                      bus noise, read strobes not 0, reset mid-transfer (9,
+                                      10.9)
+===============  ===================  ==========================================================
+
+Each bench was run against copies of the RTL with planted one-line faults, at least two per
+unit (41 in all, none committed); every one made its bench fail.

@@ -1,9 +1,7 @@
-// Unit test of sdf_capture (sigma-delta front end specification, sections 4 and 10.3) against an
-// edge-by-edge reference: internal mode captures at the edge after a strobe cycle, external mode
-// at the edge where the synchronized clock shows its active level (CKPOL) after the other one;
-// the bit is the synchronized data of one edge earlier; captures only with EN, the first edge
-// after enable detected; cap_bit_q holds between captures. Random data, clocks (also faster
-// than the specification allows), strobes, EN, mode changes and reset in operation.
+// Unit test of sdf_capture (sigma-delta front end specification, sections 4 and 10.3) against
+// an edge-by-edge reference: internal strobe or external active edge (both polarities), the bit
+// of one edge earlier, EN gating, the first edge after enable, the bit held between captures.
+// Random data, clocks (also faster than allowed), strobes, EN, mode changes, reset in operation.
 module tb_sdf_capture;
   `include "sdf_defs.vh"
 

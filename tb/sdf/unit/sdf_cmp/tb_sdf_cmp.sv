@@ -1,10 +1,7 @@
-// Unit test of sdf_cmp (sigma-delta front end specification, sections 6 and 10.6): every compared
-// output v = sum h_Nc[j] b[k_m - j] of a direct boxcar convolution drives a reference of the two
-// hysteresis state machines (HI sets at v >= THR_HI, clears at v < THR_HI - HYST; LO sets at
-// v <= THR_LO, clears at v > THR_LO + HYST), the flag moving at c_k + 7; outputs m < Nc - 1 not
-// compared; both flags 0 from the first edge without run. Directed: +-32768 with the 2^15
-// fix-up, 18-bit threshold arithmetic, Rc = 1, the first compared output; random settings,
-// modulator bitstreams, stops and reset in operation.
+// Unit test of sdf_cmp (sigma-delta front end specification, sections 6 and 10.6): outputs of a
+// direct boxcar convolution drive a reference of the HI and LO hysteresis state machines, flags
+// at c_k + 7, compares from m = Nc - 1, flags 0 without run. Directed: +-32768 and the fix-up,
+// HYST 65535, Rc = 1, the first compare; random settings and bitstreams, stops, resets.
 module tb_sdf_cmp;
   `include "sdf_defs.vh"
   `include "sdf_unit_ref.svh"

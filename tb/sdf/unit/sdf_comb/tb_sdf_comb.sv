@@ -1,12 +1,8 @@
-// Unit test of sdf_comb (sigma-delta front end specification, sections 5 and 10.5): eight
-// request generators, each holding the integrator snapshot of its own bitstream, and an
-// expected output sat16(floor((raw - DF_OFS) / 2^SHIFT)) with raw from a direct boxcar
-// convolution of the bits (so the combs, their per-channel history, the fresh start and the
-// +2^32 fix-up are checked together); comb_ack exactly when slot = channel with a request
-// pending, the slot counting 0..7 from reset; comb_valid_q at a + 7 of the service cycle after
-// edge a, with channel, SAT and FIRST; no output for emit = 0; OFS, SHIFT and ORD taken in the
-// service cycle. Full-scale, offset and shift corners; random orders, ratios, request rates up
-// to one per channel every 8 cycles; reset in operation.
+// Unit test of sdf_comb (sigma-delta front end specification, sections 5 and 10.5): eight request
+// generators with their own bitstreams; every output must be sat16((raw - DF_OFS) >>> SHIFT)
+// with raw from a direct boxcar convolution, at a + 7 of its service cycle, with channel, SAT and
+// FIRST; comb_ack exactly at slot = channel (0 after reset). Full-scale, offset and shift corners,
+// random orders and ratios, requests back to back, settings moving, reset in operation.
 module tb_sdf_comb;
   `include "sdf_defs.vh"
   `include "sdf_unit_ref.svh"

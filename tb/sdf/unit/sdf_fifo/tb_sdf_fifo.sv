@@ -1,11 +1,8 @@
 // Unit test of sdf_fifo with sdf_fifo_mem (sigma-delta front end specification, sections 8 and
-// 10.8) against a queue model: 16 samples held counting the output register, a sample offered
-// while 16 are held is dropped (even when the head leaves at that edge) with a one-cycle
-// fifo_drop_q pulse of its channel and GAP on that channel's next written sample; order, payload
-// and flags; valid and payload held until ready; level; a held sample presented within 4 cycles
-// (latency bound of 5.4); memory writes carry the word layout of section 8. Throughput at the
-// worst-case rate with a sink ready 3 cycles in 4, stalls, random back-pressure, reset in
-// operation; sdf_fifo_mem alone: write at the edge, combinational read.
+// 10.8) against a queue model: drop at 16 held (even when the head leaves) with its pulse and GAP,
+// order, payload, level, hold until ready, presentation within 4 cycles, memory word layout; the
+// worst-case rate with a sink ready 3 in 4 loses nothing; the storage alone. Random back-pressure
+// and offers, stalls, reset in operation.
 module tb_sdf_fifo;
   `include "sdf_defs.vh"
 

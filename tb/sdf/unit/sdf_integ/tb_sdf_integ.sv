@@ -1,10 +1,8 @@
-// Unit test of sdf_integ (sigma-delta front end specification, sections 5 and 10.4): each output's
-// snapshot must be the integrator I_N at its last bit modulo 2^33, obtained in the bench from a
-// direct boxcar convolution of the bits (N-fold running sum of raw[0..m]); the request rises at
-// c_k + 5 and holds with its tags (newest bit, fresh, emit, first) until the ack. Start, sync
-// restart (old outputs complete, the first bit of the new phase is the one captured in the pulse
-// cycle), waiting for sync, stop (requests rising after the stop edge never appear, a pending one
-// ends at the next edge unless acked), random ack delays 0..7, reset in operation.
+// Unit test of sdf_integ (sigma-delta front end specification, sections 5 and 10.4): snapshots
+// must be I_N at the output's last bit modulo 2^33, from a direct boxcar convolution (N-fold
+// running sum of raw); request at c_k + 5 with its tags, held until the ack (delays 0..7). Start,
+// waiting for sync, sync restart and stop swept around a window's last bit, random settings,
+// bitstreams, sync pulses, stops and reset in operation.
 module tb_sdf_integ;
   `include "sdf_defs.vh"
   `include "sdf_unit_ref.svh"

@@ -1,11 +1,8 @@
-// Unit test of sdf_regs (sigma-delta front end specification, sections 5.3, 6 to 9 and 10.9)
-// against a register model written from the register tables: reset value of every register,
-// access RW, RW* (locked while EN = 1), RO, W1C and W, reserved bits, PSTRB merging, PSLVERR for
-// every case of 9.1 with no state change, PRDATA and PSLVERR loaded at the end of the setup phase
-// and 0 otherwise, PREADY 1; sticky status on live-flag rises and drop pulses (a bit set at its
-// W1C edge stays set), DATA from comb outputs, the sync pulse from SW_SYNC and the pin's edge,
-// IRQ_SUM and sdf_irq, every regs_* output. Directed cases, random legal and illegal APB traffic
-// (back to back, idle noise), random hardware inputs, reset in operation including mid-transfer.
+// Unit test of sdf_regs (sigma-delta front end specification, sections 9 and 10.9) against a
+// register model typed from the tables: reset values, RW, RW* locks, RO, W1C, W, reserved bits,
+// PSTRB, every PSLVERR case, PRDATA and PSLVERR timing, sticky status, DATA, sync pulse, IRQ_SUM,
+// sdf_irq and every regs_* output. Directed cases, random legal and illegal traffic with idle-bus
+// noise, random hardware inputs, reset in operation (also mid-transfer).
 module tb_sdf_regs;
   `include "sdf_defs.vh"
 

@@ -1,9 +1,7 @@
 // Unit test of sdf_supervise (sigma-delta front end specification, sections 7 and 10.7) against
-// the formulas in edges: with c the last capture edge (or the EN edge w), LOSS sets at c + T + 1
-// when no capture came at c + 1 .. c + T and clears at c' + 1; STUCK is "run of equal bits since
-// EN >= N" from c_k + 1, the run saturating at 255; both 0 with EN 0 or the setting 0. Directed
-// corners (T = 1, T = 65535, N = 1, N = 255 with 600 equal bits), random captures, data runs,
-// settings, EN and reset in operation.
+// the formulas in edges: LOSS at c + T + 1 (c the last capture or the EN edge), cleared at c' + 1;
+// STUCK while the run of equal bits since EN is >= N, the run saturating at 255. Directed T = 1,
+// 65535, N = 1, 255; random captures, data runs, settings, EN and reset in operation.
 module tb_sdf_supervise;
   `include "sdf_defs.vh"
 
