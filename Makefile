@@ -60,7 +60,7 @@ test: model-test unit-tests top-tests
 	@echo "test: PASS"
 
 model-test:
-	$(PYTHON) -m pytest -q -s model/tests
+	$(PYTHON) -m pytest -q -s model/tests model/sdf/tests
 
 # Unit tests run in parallel; each builds in its own folder.
 unit-tests:
@@ -106,6 +106,7 @@ unit-validate: $(VECTORS)
 -include tb/coverage.mk
 -include formal/formal.mk
 -include tests/mutants/mutants.mk
+-include tb/sdf/sdf.mk
 
 # ------------------------------------------------------------------ elab
 elab:

@@ -1,0 +1,355 @@
+"""Scoreboard of the sdf_top top-level tests: the bench's run record against the model.
+
+Usage: python3 model/sdf/sdf_check.py RECORD [--test NAME] [--expect KEY=VALUE ...]
+
+RECORD is the bench's line record (tb/sdf/top/tb_sdf_top.sv writes it):
+  X edge level          rst_n: 0 asserted after edge, 1 first edge with rst_n high
+  C ch s bit            a bit at the pins by section 4: sample edge s, value
+  W w addr wdata strb err newval    APB write ending at w (hex), register value after it
+  R s addr prdata err   APB read, PRDATA loaded at s (hex)
+  G g                   sync pin: first synchronizer flop high at g, low at g - 1
+  P edge ch data flags  stream sample first presented after edge (data hex)
+  T edge                stream handshake at edge
+  I edge value          sdf_irq after edge
+  F edge ch kind value  live flag (hi, lo, loss, stuck) after edge
+  D edge ch             fifo_drop_q of ch high after edge
+  E edge                end of the run
+Every stream sample, FIFO drop, live flag edge, sdf_irq edge and read of a status-like
+register is compared with sdf_timeline.py. Prints one "TEST PASSED" line with the figures, or
+the first mismatches and exits 1.
+"""
+
+import argparse
+import os
+import sys
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, HERE)
+
+import sdf_defs as d  # noqa: E402
+import sdf_timeline as tl  # noqa: E402
+
+KINDS = ("hi", "lo", "loss", "stuck")
+MAX_REPORT = 8
+PRESENT_DELAYS = (0, 1, 2, 3)
+
+
+class Record:
+    def __init__(self, path):
+        self.header = {}
+        self.resets = []  # (edge, level)
+        self.captures = [[] for _ in range(d.NCH)]
+        self.writes = []
+        self.reads = []
+        self.sync_edges = []
+        self.presents = []
+        self.pops = []
+        self.irq = []
+        self.live = {kind: [[] for _ in range(d.NCH)] for kind in KINDS}
+        self.drops = []
+        self.end = None
+        with open(path) as handle:
+            for number, line in enumerate(handle, 1):
+                fields = line.split()
+                if not fields:
+                    continue
+                try:
+                    self._line(fields)
+                except (ValueError, IndexError, KeyError) as exc:
+                    raise SystemExit("sdf_check: %s:%d: bad line %r (%s)" % (path, number, line, exc))
+        if self.end is None:
+            raise SystemExit("sdf_check: %s: no end line (run did not finish)" % path)
+
+    def _line(self, f):
+        tag = f[0]
+        if tag == "H":
+            self.header[f[1]] = " ".join(f[2:])
+        elif tag == "X":
+            self.resets.append((int(f[1]), int(f[2])))
+        elif tag == "C":
+            self.captures[int(f[1])].append((int(f[2]) + d.CAP_LAT, int(f[3])))
+        elif tag == "W":
+            self.writes.append(
+                (int(f[1]), int(f[2], 16), int(f[3], 16), int(f[4]), int(f[5]), int(f[6], 16))
+            )
+        elif tag == "R":
+            self.reads.append((int(f[1]), int(f[2], 16), int(f[3], 16), int(f[4])))
+        elif tag == "G":
+            self.sync_edges.append(int(f[1]))
+        elif tag == "P":
+            self.presents.append((int(f[1]), int(f[2]), int(f[3], 16), int(f[4])))
+        elif tag == "T":
+            self.pops.append(int(f[1]))
+        elif tag == "I":
+            self.irq.append((int(f[1]), int(f[2])))
+        elif tag == "F":
+            self.live[f[3]][int(f[2])].append((int(f[1]), int(f[4])))
+        elif tag == "D":
+            self.drops.append((int(f[1]), int(f[2])))
+        elif tag == "E":
+            self.end = int(f[1])
+        else:
+            raise ValueError("unknown tag")
+
+    def segments(self):
+        """(start, end) of every stretch between a reset release and the next assertion."""
+        out = []
+        start = None
+        for edge, level in sorted(self.resets):
+            if level and start is None:
+                start = edge
+            elif not level and start is not None:
+                out.append((start, edge))
+                start = None
+        if start is not None:
+            out.append((start, self.end))
+        return out
+
+
+def within(items, start, end, key=lambda item: item[0]):
+    return [item for item in items if start <= key(item) <= end]
+
+
+class Checker:
+    def __init__(self, record):
+        self.rec = record
+        self.errors = []
+        self.stats = {
+            "samples": 0,
+            "drops": 0,
+            "trips": 0,
+            "loss": 0,
+            "stuck": 0,
+            "irq_edges": 0,
+            "reads": 0,
+            "segments": 0,
+            "lat_max": 0,
+            "gap": 0,
+            "sat": 0,
+            "first": 0,
+        }
+        self.fits = []
+
+    def error(self, text):
+        self.errors.append(text)
+
+    def compare_changes(self, what, model_changes, observed, start, end):
+        """Flag changes after reset release (initial 0) against the observed ones."""
+        seen = tl.bool_changes([(e, v) for e, v in observed if start <= e <= end])
+        expect = [(e, v) for e, v in model_changes if start <= e <= end]
+        if seen != expect:
+            for i in range(max(len(seen), len(expect))):
+                a = expect[i] if i < len(expect) else None
+                b = seen[i] if i < len(seen) else None
+                if a != b:
+                    self.error(
+                        "%s: change %d: model %s, design %s (model %s..., design %s...)"
+                        % (what, i, a, b, expect[i : i + 3], seen[i : i + 3])
+                    )
+                    break
+            return False
+        return True
+
+    # ---------------------------------------------------------------- fitting
+    @staticmethod
+    def fit_candidates(seg, presents):
+        """(phase, delay) pairs whose presentation edges and channels match the design's, best
+        prefix first when none matches all."""
+        exact = []
+        best = None
+        for delay in PRESENT_DELAYS:
+            for phase in range(d.NSLOT):
+                accepted, _drops, _level = seg.fifo(phase, delay)
+                shown = [s for s in accepted if "P" in s and s["P"] <= seg.end]
+                match = 0
+                for sample, obs in zip(shown, presents):
+                    if sample["P"] != obs[0] or sample["ch"] != obs[1]:
+                        break
+                    match += 1
+                if match == len(shown) == len(presents):
+                    exact.append((phase, delay))
+                elif best is None or match > best[0]:
+                    best = (match, phase, delay)
+        return exact if exact else [best[1:]]
+
+    # ---------------------------------------------------------------- one segment
+    def segment(self, start, end):
+        """Checks one stretch; of the fitting (phase, delay) pairs the first without mismatches
+        is taken (they differ only in FIFO-level and drop edges)."""
+        seg = self.make_segment(start, end)
+        presents = within(self.rec.presents, start, end)
+        outer_errors = self.errors
+        outer_stats = dict(self.stats)
+        chosen = None
+        for phase, delay in self.fit_candidates(seg, presents):
+            self.errors = []
+            self.stats = dict(outer_stats)
+            self.check_segment(seg, presents, phase, delay)
+            if chosen is None or len(self.errors) < len(chosen[0]):
+                chosen = (self.errors, dict(self.stats), phase, delay)
+            if not self.errors:
+                break
+        self.errors = outer_errors + chosen[0]
+        self.stats = chosen[1]
+        self.fits.append((chosen[2], chosen[3]))
+
+    def make_segment(self, start, end):
+        rec = self.rec
+        seg = tl.Segment(
+            start,
+            end,
+            [within(c, start, end) for c in rec.captures],
+            within(rec.writes, start, end),
+            within(rec.sync_edges, start, end, key=lambda g: g),
+            within(rec.pops, start, end, key=lambda p: p),
+        )
+        return seg
+
+    def check_segment(self, seg, presents, phase, delay):
+        rec = self.rec
+        start, end = seg.start, seg.end
+        accepted, drops, level = seg.fifo(phase, delay)
+        tag = "segment %d..%d" % (start, end)
+        shown = [s for s in accepted if "P" in s and s["P"] <= end]
+        # stream: every sample in order, exact edge, channel, data and flags
+        for i in range(max(len(shown), len(presents))):
+            model_s = shown[i] if i < len(shown) else None
+            obs = presents[i] if i < len(presents) else None
+            if model_s is None or obs is None:
+                self.error(
+                    "%s: stream sample %d: model %s, design %s"
+                    % (tag, i, self.fmt(model_s), obs)
+                )
+                break
+            flags = model_s["sat"] | (model_s["gap"] << 1) | (model_s["first"] << 2)
+            data = model_s["data"] & 0xFFFF
+            if (model_s["P"], model_s["ch"], data, flags) != obs:
+                self.error(
+                    "%s: stream sample %d: model %s, design edge %d ch %d data %04x flags %d"
+                    % (tag, i, self.fmt(model_s), obs[0], obs[1], obs[2], obs[3])
+                )
+                break
+            if model_s["P"] == model_s["W"] + delay:
+                self.stats["lat_max"] = max(self.stats["lat_max"], model_s["P"] - model_s["c_last"])
+            self.stats["gap"] += model_s["gap"]
+            self.stats["sat"] += model_s["sat"]
+            self.stats["first"] += model_s["first"]
+        self.stats["samples"] += len(shown)
+        if self.stats["lat_max"] > d.DF_LAT_MAX:
+            self.error("%s: sample latency %d over the bound %d" % (tag, self.stats["lat_max"], d.DF_LAT_MAX))
+        # FIFO drops
+        model_drops = sorted((s["W"], s["ch"]) for s in drops if s["W"] <= end)
+        seen_drops = sorted(within(rec.drops, start, end))
+        if model_drops != seen_drops:
+            self.error("%s: drops: model %s, design %s" % (tag, model_drops[:MAX_REPORT], seen_drops[:MAX_REPORT]))
+        self.stats["drops"] += len(model_drops)
+        # live flags
+        live = {kind: [] for kind in KINDS}
+        for ch in range(d.NCH):
+            hi, lo, trips = seg.comparator_flags(ch)
+            loss, stuck = seg.supervision_flags(ch)
+            for kind, changes in (("hi", hi), ("lo", lo), ("loss", loss), ("stuck", stuck)):
+                changes = [(e, v) for e, v in changes if e <= end]
+                live[kind].append(changes)
+                self.compare_changes("%s: ch %d live %s" % (tag, ch, kind), changes, rec.live[kind][ch], start, end)
+            self.stats["trips"] += len([t for t in trips if t[1] <= end])
+            self.stats["loss"] += len([c for c in loss if c[1] and c[0] <= end])
+            self.stats["stuck"] += len([c for c in stuck if c[1] and c[0] <= end])
+        live_sig = {kind: [self.step(live[kind][ch]) for ch in range(d.NCH)] for kind in KINDS}
+        status, status2 = seg.status(live, drops)
+        irq = [(e, v) for e, v in seg.irq(status, status2, level) if e <= end]
+        if self.compare_changes("%s: sdf_irq" % tag, irq, [(e, bool(v)) for e, v in rec.irq], start, end):
+            self.stats["irq_edges"] += len(irq)
+        # reads of registers that the bench's register model leaves to this checker
+        data_regs = {ch: tl.StepSignal(0) for ch in range(d.NCH)}
+        for s in sorted(accepted + drops, key=lambda s: s["W"]):
+            data_regs[s["ch"]].set(s["W"], (s["data"] & 0xFFFF) | (int(s["sat"]) << d.F_DATA_SAT))
+        for edge, addr, prdata, err in within(rec.reads, start, end):
+            if err:
+                continue
+            before = edge - 1
+            expect = None
+            if addr == d.A_FIFO_STAT:
+                expect = level.value_after(before)
+            elif addr == d.A_IRQ_SUM:
+                expect = seg.irq_inputs_after(before, status, status2, level)
+            elif addr == d.A_STATUS:
+                expect = status.value_after(before)
+            elif addr == d.A_STATUS2:
+                expect = status2.value_after(before)
+            elif addr == d.A_LIVE:
+                expect = 0
+                for lsb, kind in zip((0, 8, 16, 24), KINDS):
+                    for ch in range(d.NCH):
+                        expect |= int(live_sig[kind][ch].value_after(before)) << (lsb + ch)
+            elif d.A_CH_BASE <= addr < d.A_CH_END and (addr - d.A_CH_BASE) % d.A_CH_STRIDE == d.O_DATA:
+                expect = data_regs[(addr - d.A_CH_BASE) // d.A_CH_STRIDE].value_after(before)
+            if expect is None:
+                continue
+            self.stats["reads"] += 1
+            if prdata != expect:
+                self.error("%s: read at %d of 0x%03x: model %08x, design %08x" % (tag, edge, addr, expect, prdata))
+        self.stats["segments"] += 1
+
+    @staticmethod
+    def step(changes):
+        signal = tl.StepSignal(False)
+        for edge, value in changes:
+            signal.set(edge, value)
+        return signal
+
+    @staticmethod
+    def fmt(sample):
+        if sample is None:
+            return None
+        return "edge %s ch %d data %04x sat %d gap %d first %d (last bit captured at %d, W %d)" % (
+            sample.get("P"),
+            sample["ch"],
+            sample["data"] & 0xFFFF,
+            sample["sat"],
+            sample.get("gap", 0),
+            sample["first"],
+            sample["c_last"],
+            sample["W"],
+        )
+
+    def run(self):
+        segments = self.rec.segments()
+        if not segments:
+            self.error("no reset release in the record")
+        for start, end in segments:
+            self.segment(start, end)
+        delays = {delay for _, delay in self.fits}
+        if len(delays) > 1:
+            self.error("FIFO presentation delay differs between resets: %s" % sorted(delays))
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description=__doc__.split("\n")[0])
+    parser.add_argument("record")
+    parser.add_argument("--test", default="")
+    parser.add_argument("--expect", action="append", default=[], help="KEY=MIN: a figure at least MIN")
+    args = parser.parse_args(argv)
+    rec = Record(args.record)
+    checker = Checker(rec)
+    checker.run()
+    for item in args.expect:
+        key, _, minimum = item.partition("=")
+        if key not in checker.stats:
+            checker.error("unknown figure %s" % key)
+        elif checker.stats[key] < int(minimum):
+            checker.error("figure %s = %d, the test needs at least %s" % (key, checker.stats[key], minimum))
+    name = args.test or rec.header.get("test", "?")
+    figures = " ".join("%s=%d" % item for item in checker.stats.items())
+    fits = ",".join("%d/%d" % fit for fit in checker.fits)
+    if checker.errors:
+        for text in checker.errors[:MAX_REPORT]:
+            print("sdf_check: MISMATCH: %s" % text)
+        print("TEST FAILED: %s %s (slot phase/delay %s)" % (name, figures, fits))
+        return 1
+    print("TEST PASSED: %s %s (slot phase/delay %s)" % (name, figures, fits))
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
