@@ -43,7 +43,7 @@ localparam integer SDF_THR_W = 16;  // signed thresholds
 localparam integer SDF_HYST_W = 16;  // unsigned hysteresis
 
 // ---------------------------------------------------------------- clocks, supervision
-localparam integer SDF_MCLK_DIV_W = 6;  // ratio 2 x (MCLK_DIV + 2) = 4..128
+localparam integer SDF_MCLK_DIV_W = 6;  // ratio 2 x (MCLK_DIV + 2) = 4..130
 localparam integer SDF_MCLK_HALF_OFS = 2;  // half period H = MCLK_DIV + 2
 localparam integer SDF_SDLY_W = 7;  // internal sample delay 0..127
 localparam integer SDF_TIMEOUT_W = 16;  // missing-clock timeout, clk cycles, 0 off
@@ -89,6 +89,7 @@ localparam [11:0] SDF_A_LIVE = 12'h030;
 localparam [11:0] SDF_A_CH_BASE = 12'h100;
 localparam [11:0] SDF_A_CH_STRIDE = 12'h020;
 localparam [11:0] SDF_A_CH_END = 12'h200;  // first address after the channel blocks
+localparam integer SDF_A_CH_OFS_W = 5;  // offset bits inside a channel block (stride 0x20)
 localparam [4:0] SDF_O_CTRL = 5'h00;
 localparam [4:0] SDF_O_CLK = 5'h04;
 localparam [4:0] SDF_O_DF = 5'h08;
