@@ -1,6 +1,6 @@
 """Scoreboard of the sdf_top top-level tests: the bench's run record against the model.
 
-Usage: python3 model/sdf/sdf_check.py RECORD [--test NAME] [--expect KEY=VALUE ...]
+Usage: python3 model/sdf/sdf_check.py RECORD [--test NAME] [--expect KEY>=N | KEY<=N ...]
 
 RECORD is the bench's line record (tb/sdf/top/tb_sdf_top.sv writes it):
   X edge level          rst_n: 0 asserted after edge, 1 first edge with rst_n high
@@ -32,6 +32,7 @@ import sdf_timeline as tl  # noqa: E402
 KINDS = ("hi", "lo", "loss", "stuck")
 MAX_REPORT = 8
 PRESENT_DELAYS = (0, 1, 2, 3)
+FIT_SAMPLES = 400  # presentations that decide the fit; the check then covers all
 
 
 class Record:
@@ -157,16 +158,18 @@ class Checker:
         prefix first when none matches all."""
         exact = []
         best = None
+        until = presents[min(len(presents), FIT_SAMPLES) - 1][0] if presents else seg.end
+        head = [obs for obs in presents if obs[0] <= until]
         for delay in PRESENT_DELAYS:
             for phase in range(d.NSLOT):
-                accepted, _drops, _level = seg.fifo(phase, delay)
-                shown = [s for s in accepted if "P" in s and s["P"] <= seg.end]
+                accepted, _drops, _level = seg.fifo(phase, delay, until)
+                shown = [s for s in accepted if "P" in s and s["P"] <= until]
                 match = 0
-                for sample, obs in zip(shown, presents):
+                for sample, obs in zip(shown, head):
                     if sample["P"] != obs[0] or sample["ch"] != obs[1]:
                         break
                     match += 1
-                if match == len(shown) == len(presents):
+                if match == len(shown) == len(head):
                     exact.append((phase, delay))
                 elif best is None or match > best[0]:
                     best = (match, phase, delay)
@@ -328,17 +331,20 @@ def main(argv=None):
     parser = argparse.ArgumentParser(description=__doc__.split("\n")[0])
     parser.add_argument("record")
     parser.add_argument("--test", default="")
-    parser.add_argument("--expect", action="append", default=[], help="KEY=MIN: a figure at least MIN")
+    parser.add_argument("--expect", action="append", default=[], help="KEY>=N or KEY<=N: a target")
     args = parser.parse_args(argv)
     rec = Record(args.record)
     checker = Checker(rec)
     checker.run()
     for item in args.expect:
-        key, _, minimum = item.partition("=")
-        if key not in checker.stats:
-            checker.error("unknown figure %s" % key)
-        elif checker.stats[key] < int(minimum):
-            checker.error("figure %s = %d, the test needs at least %s" % (key, checker.stats[key], minimum))
+        for op in (">=", "<="):
+            key, found, bound = item.partition(op)
+            if found:
+                break
+        if not found or key not in checker.stats or not bound.isdigit():
+            checker.error("bad figure target %r" % item)
+        elif not (checker.stats[key] >= int(bound) if op == ">=" else checker.stats[key] <= int(bound)):
+            checker.error("figure %s = %d, the test needs %s%s" % (key, checker.stats[key], op, bound))
     name = args.test or rec.header.get("test", "?")
     figures = " ".join("%s=%d" % item for item in checker.stats.items())
     fits = ",".join("%d/%d" % fit for fit in checker.fits)

@@ -174,6 +174,13 @@ class Segment:
             for pulse in self.sync_pulses:
                 if on <= pulse < off and (ctrl.value_after(pulse) >> d.F_SYNC_EN) & 1:
                     starts.append(pulse)
+            if not starts or starts[0] != on:
+                # waiting for sync: a CTRL write that clears SYNC_EN starts the filter too
+                for edge, value in zip(ctrl.edges, ctrl.values):
+                    if on < edge < off and not (value >> d.F_SYNC_EN) & 1:
+                        if not starts or edge < min(starts):
+                            starts.append(edge)
+                        break
             starts = sorted(set(starts))
             for i, phase_start in enumerate(starts):
                 phase_end = starts[i + 1] if i + 1 < len(starts) else off
@@ -202,15 +209,16 @@ class Segment:
         return samples
 
     # ---------------------------------------------------------------- FIFO and stream
-    def fifo(self, slot_phase, present_delay):
-        """Writes, drops, presentations and level, given the observed pops."""
+    def fifo(self, slot_phase, present_delay, until=None):
+        """Writes, drops, presentations and level, given the observed pops (up to edge until)."""
         if slot_phase not in self._outputs:
             samples = []
             for ch in range(NCH):
                 samples.extend(self.data_outputs(ch, slot_phase))
             self._outputs[slot_phase] = sorted(samples, key=lambda s: s["W"])
-        samples = [dict(s) for s in self._outputs[slot_phase]]
-        pops = sorted(p for p in self.pops if self.start <= p <= self.end)
+        last = self.end if until is None else min(until, self.end)
+        samples = [dict(s) for s in self._outputs[slot_phase] if s["W"] <= last]
+        pops = sorted(p for p in self.pops if self.start <= p <= last)
         accepted = []
         drops = []
         gap_pending = [False] * NCH

@@ -16,7 +16,7 @@ SDF_SVA_FILES  := tb/checkers/sdf_apb_chk.sv tb/checkers/sdf_stream_chk.sv \
 SDF_VL_FLAGS   := --binary --timing --assert -j $(SDF_JOBS) --x-assign unique --x-initial unique \
                   -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM \
                   --timescale 1ns/1ps
-SDF_MODEL_SRC  := $(wildcard model/sdf/*.py)
+SDF_CASE_SRC   := model/sdf/sdf_cases.py model/sdf/sdf_mod2.py model/sdf/sdf_defs.py
 SDF_TESTS      := $(shell sed -e 's/\#.*//' $(SDF_LIST) 2>/dev/null | awk 'NF{print $$1}')
 SDF_VL_TESTS   := $(shell sed -e 's/\#.*//' $(SDF_LIST) 2>/dev/null | awk 'NF && $$3 ~ /vl/ && $$3 !~ /^ivl$$/ {print $$1}')
 SDF_IVL_TESTS  := $(shell sed -e 's/\#.*//' $(SDF_LIST) 2>/dev/null | awk 'NF && $$3 ~ /ivl/ {print $$1}')
@@ -44,7 +44,7 @@ sdf-top-build: $(SDF_BUILD)/vl/sim $(if $(SDF_IVL_TESTS),$(SDF_BUILD)/ivl/sim.vv
 
 sdf-top-cases: $(addprefix $(SDF_BUILD)/cases/,$(addsuffix /case.txt,$(SDF_CASES)))
 
-$(SDF_BUILD)/cases/%/case.txt: $(SDF_MODEL_SRC) tests/cases/sdf_%.txt
+$(SDF_BUILD)/cases/%/case.txt: $(SDF_CASE_SRC) tests/cases/sdf_%.txt
 	@mkdir -p $(dir $@)
 	$(PYTHON) model/sdf/sdf_cases.py $* $(SDF_BUILD)/cases/$*
 
@@ -52,7 +52,8 @@ $(SDF_BUILD)/cases/%/case.txt: $(SDF_MODEL_SRC) tests/cases/sdf_%.txt
 $(SDF_BUILD)/vl/sim: $(SDF_RTL_SRC) $(SDF_FILELIST) $(SDF_TB_DEPS) $(SDF_SVA_FILES)
 	@mkdir -p $(SDF_BUILD)/vl
 	@echo "== verilator tb_sdf_top"
-	@$(VERILATOR) $(SDF_VL_FLAGS) -f $(SDF_FILELIST) +incdir+tb/sdf/top $(SDF_SVA_FILES) \
+	@$(VERILATOR) $(SDF_VL_FLAGS) -f $(SDF_FILELIST) +incdir+tb/sdf/top +define+SDF_TB_SVA \
+	    $(SDF_SVA_FILES) \
 	    $(SDF_TB_FILES) --top-module tb_sdf_top -Mdir $(SDF_BUILD)/vl/obj -o ../sim \
 	    > $(SDF_BUILD)/vl/build.log 2>&1 \
 	    || { tail -40 $(SDF_BUILD)/vl/build.log; echo "tb_sdf_top (verilator): BUILD FAIL"; exit 1; }

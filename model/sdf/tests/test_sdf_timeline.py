@@ -84,6 +84,15 @@ def test_sync_wait_and_restart():
     assert before[-1]["c_last"] == 152 + 15 + 4 * 6 * 3
 
 
+def test_sync_wait_ended_by_clearing_sync_en():
+    """A CTRL write ending at w that clears SYNC_EN while the filter waits starts it (c >= w)."""
+    caps = captures_every(3, 101, 100, [1, 0])
+    writes = df_setup(CH, 1, 4) + [ctrl_write(100, CH, 0b1011), ctrl_write(200, CH, 0b0011)]
+    out = segment({CH: caps}, writes).data_outputs(CH, 0)
+    assert out[0]["first"] and out[0]["c_last"] == 200 + 9
+    assert len([s for s in out if s["first"]]) == 1
+
+
 def test_stop_rule():
     """A stop at w delivers an output whose last bit was captured at c <= w - 12, drops one at
     c >= w - 4; in between the slot decides: delivered if the comb takes it by edge w."""

@@ -313,6 +313,7 @@ module sdf_tb_apb (
       err_kinds[cause] = err_kinds[cause] + 1;
     end
     if (write) begin
+      if (rdata !== 32'd0) $fatal(1, "sdf_tb_apb: PRDATA %h in a write's access phase", rdata);
       writes = writes + 1;
       $fdisplay(rec_fd, "W %0d %03h %08h %0d %0d %08h", setup_edge + 1, addr, wdata, strb, err,
                 new_value);

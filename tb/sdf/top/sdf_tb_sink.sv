@@ -5,6 +5,7 @@
 module sdf_tb_sink (
     input  logic          clk,
     input  logic          rst_n,
+    input  logic          armed,       // after the power-on reset
     input  logic   [31:0] tb_edge,
     input  logic   [31:0] rec_fd,
     input  logic          valid,
@@ -33,7 +34,7 @@ module sdf_tb_sink (
 
   // handshake: valid and ready as held before this edge
   always @(posedge clk) begin
-    if (rst_n && valid === 1'b1 && ready === 1'b1) begin
+    if (armed && rst_n && valid === 1'b1 && ready === 1'b1) begin
       pop_edge_q = tb_edge + 1;
       pops = pops + 1;
       $fdisplay(rec_fd, "T %0d", tb_edge + 1);
@@ -41,7 +42,7 @@ module sdf_tb_sink (
   end
 
   always @(negedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || !armed) begin
       valid_q = 1'b0;
     end else begin
       if (valid !== 1'b0 && valid !== 1'b1) $fatal(1, "sdf_tb_sink: sdf_out_valid unknown");

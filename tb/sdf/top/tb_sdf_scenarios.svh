@@ -123,10 +123,10 @@ task automatic scen_sync();
     sync_pulse(1 + burst % 3);
     repeat (30 + 7 * burst) @(negedge clk);
   end
-  run_for(3000);
+  run_for(6000);
   sync_pulse(4);
   wr(SDF_A_SYNC_CMD, 32'h1);  // pin and software events close together
-  run_for(2000);
+  run_for(7000);
   drain();
 endtask
 

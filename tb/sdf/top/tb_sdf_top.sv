@@ -16,6 +16,7 @@ module tb_sdf_top;
   // ------------------------------------------------------------ clock, edge count
   logic clk;
   logic rst_n;
+  logic armed;  // the power-on reset has been asserted
   logic [31:0] tb_edge;  // rising clk edges so far
 
   initial begin
@@ -157,6 +158,7 @@ module tb_sdf_top;
   sdf_tb_sink u_sink (
       .clk        (clk),
       .rst_n      (rst_n),
+      .armed      (armed),
       .tb_edge    (tb_edge),
       .rec_fd     (rec_fd),
       .valid      (sdf_out_valid),
@@ -219,7 +221,7 @@ module tb_sdf_top;
 
   // ------------------------------------------------------------ sink back-pressure
   always @(negedge clk) begin
-    rdy_rng_q = xorshift(rdy_rng_q);
+    if (armed) rdy_rng_q = xorshift(rdy_rng_q);
     case (ready_mode)
       RDY_RANDOM: sdf_out_ready <= (rdy_rng_q % 100) < ready_pct;
       RDY_3IN4:   sdf_out_ready <= (tb_edge % 4) != 3;
@@ -241,7 +243,7 @@ module tb_sdf_top;
     probe[1] = u_dut.cmp_lo_q;
     probe[2] = u_dut.sup_loss_q;
     probe[3] = u_dut.sup_stuck_q;
-    if (rst_n) begin
+    if (armed && rst_n) begin
       if (sdf_irq !== irq_q) begin
         if (sdf_irq !== 1'b0 && sdf_irq !== 1'b1) $fatal(1, "tb_sdf_top: sdf_irq unknown");
         $fdisplay(rec_fd, "I %0d %0d", tb_edge, sdf_irq);
@@ -267,16 +269,28 @@ module tb_sdf_top;
 
   // sync pin as the first synchronizer flop samples it
   always @(posedge clk) begin
-    if (rst_n && sdf_sync_in && !sync_pin_q) $fdisplay(rec_fd, "G %0d", tb_edge + 1);
-    sync_pin_q = rst_n ? sdf_sync_in : 1'b0;
+    if (armed && rst_n && sdf_sync_in && !sync_pin_q) $fdisplay(rec_fd, "G %0d", tb_edge + 1);
+    sync_pin_q = armed && rst_n ? sdf_sync_in : 1'b0;
   end
 
   // ------------------------------------------------------------ reset
   task automatic check_outputs_reset();
-    check(
-        {sdf_mclk_out, prdata, pslverr, sdf_out_valid, sdf_out_data, sdf_out_chan,
-           sdf_out_flags, sdf_irq} === 0 && pready === 1'b1,
-        "an output is not at its reset value in reset");
+    if ({sdf_mclk_out, prdata, pslverr, sdf_out_valid, sdf_out_data, sdf_out_chan, sdf_out_flags,
+         sdf_irq} !== 0 || pready !== 1'b1)
+      $fatal(
+          1,
+          "tb_sdf_top: in reset: mclk_out %b PRDATA %h PREADY %b PSLVERR %b valid %b %h %h %h irq %b",
+          sdf_mclk_out,
+          prdata,
+          pready,
+          pslverr,
+          sdf_out_valid,
+          sdf_out_data,
+          sdf_out_chan,
+          sdf_out_flags,
+          sdf_irq
+      );
+    checks = checks + 1;
   endtask
 
   // Reset asserted after a falling edge (everything up to the last rising edge recorded),
@@ -463,7 +477,14 @@ module tb_sdf_top;
   // ------------------------------------------------------------ main
   initial begin : main
     integer ch;
-    rst_n = 1'b1;  // power-on: random state, then an asynchronous reset edge
+    // Random power-up state: flops behind the reset synchronizer see no reset edge when the
+    // synchronizer powers up low, so they reset at the first clock edge; the bound checkers
+    // start after it.
+`ifdef SDF_TB_SVA
+    $assertoff(0, tb_sdf_top.u_dut);
+`endif
+    rst_n = 1'b1;
+    armed = 1'b0;
     sdf_sync_in = 1'b0;
     sdf_out_ready = 1'b0;
     irq_q = 1'b0;
@@ -499,10 +520,15 @@ module tb_sdf_top;
     $fdisplay(rec_fd, "H seed %0d", seed);
     #1;
     rst_n = 1'b0;
+    armed = 1'b1;
     $fdisplay(rec_fd, "X %0d 0", tb_edge);
+    @(posedge clk);
     #1;
+`ifdef SDF_TB_SVA
+    $asserton(0, tb_sdf_top.u_dut);
+`endif
     check_outputs_reset();
-    repeat (4) @(posedge clk);
+    repeat (3) @(posedge clk);
     #3;
     rst_n = 1'b1;
     $fdisplay(rec_fd, "X %0d 1", tb_edge + 1);
