@@ -128,7 +128,12 @@ class Checker:
             "gap": 0,
             "sat": 0,
             "first": 0,
+            "trip_lat_min": 0,
+            "trip_lat_max": 0,
+            "trip_irq": 0,
+            "aligned": 0,
         }
+        self.trip_lats = []
         self.fits = []
 
     def error(self, text):
@@ -256,6 +261,12 @@ class Checker:
                 live[kind].append(changes)
                 self.compare_changes("%s: ch %d live %s" % (tag, ch, kind), changes, rec.live[kind][ch], start, end)
             self.stats["trips"] += len([t for t in trips if t[1] <= end])
+            # trip latency as the design shows it: its live flag's rise after the output's last
+            # capture edge c_k (section 6.3: c_k + 7)
+            for kind, _edge, c_last, _value in trips:
+                rises = [e for e, v in rec.live[kind.lower()][ch] if v and c_last < e <= end]
+                if rises and rises[0] <= c_last + 2 * d.CMP_LAT:
+                    self.trip_lats.append(rises[0] - c_last)
             self.stats["loss"] += len([c for c in loss if c[1] and c[0] <= end])
             self.stats["stuck"] += len([c for c in stuck if c[1] and c[0] <= end])
         live_sig = {kind: [self.step(live[kind][ch]) for ch in range(d.NCH)] for kind in KINDS}
@@ -263,6 +274,14 @@ class Checker:
         irq = [(e, v) for e, v in seg.irq(status, status2, level) if e <= end]
         if self.compare_changes("%s: sdf_irq" % tag, irq, [(e, bool(v)) for e, v in rec.irq], start, end):
             self.stats["irq_edges"] += len(irq)
+            # trips whose sdf_irq rise came at c_k + 9 (status enabled, none set before)
+            rises = {e for e, v in irq if v}
+            for ch in range(d.NCH):
+                for kind in ("hi", "lo"):
+                    for e, v in live[kind][ch]:
+                        if v and e + d.STICKY_LAT + d.IRQ_LAT in rises:
+                            self.stats["trip_irq"] += 1
+        self.stats["aligned"] += self.aligned(seg, accepted + drops)
         # reads of registers that the bench's register model leaves to this checker
         data_regs = {ch: tl.StepSignal(0) for ch in range(d.NCH)}
         for s in sorted(accepted + drops, key=lambda s: s["W"]):
@@ -295,6 +314,32 @@ class Checker:
         self.stats["segments"] += 1
 
     @staticmethod
+    def aligned(seg, samples):
+        """Sync events after which two or more internal-mode channels with the same order and
+        ratio emit their FIRST sample from the same sdf_mclk_out period (section 5.3)."""
+        count = 0
+        for pulse in seg.sync_pulses:
+            periods = {}
+            for sample in samples:
+                if not sample["first"] or sample["c_last"] < pulse:
+                    continue
+                ch = sample["ch"]
+                clk_word = seg.reg_after(d.ch_addr(ch, d.O_CLK), pulse)
+                if clk_word & 1:
+                    continue
+                key = (seg.reg_after(d.ch_addr(ch, d.O_DF), pulse) & 0xFF07, ch)
+                sdly = (clk_word >> d.F_SDLY_LSB) & 0x7F
+                rise = sample["c_last"] - d.CAP_LAT - sdly
+                periods.setdefault(key, []).append(rise)
+            firsts = {}
+            for (df_key, _ch), rises in periods.items():
+                firsts.setdefault((df_key, min(rises)), 0)
+                firsts[(df_key, min(rises))] += 1
+            if any(n >= 2 for n in firsts.values()):
+                count += 1
+        return count
+
+    @staticmethod
     def step(changes):
         signal = tl.StepSignal(False)
         for edge, value in changes:
@@ -322,6 +367,9 @@ class Checker:
             self.error("no reset release in the record")
         for start, end in segments:
             self.segment(start, end)
+        if self.trip_lats:
+            self.stats["trip_lat_min"] = min(self.trip_lats)
+            self.stats["trip_lat_max"] = max(self.trip_lats)
         delays = {delay for _, delay in self.fits}
         if len(delays) > 1:
             self.error("FIFO presentation delay differs between resets: %s" % sorted(delays))
