@@ -12,6 +12,7 @@ RECORD is the bench's line record (tb/sdf/top/tb_sdf_top.sv writes it):
   T edge                stream handshake at edge
   I edge value          sdf_irq after edge
   F edge ch kind value  live flag (hi, lo, loss, stuck) after edge
+  M edge value          sdf_mclk_out after edge
   D edge ch             fifo_drop_q of ch high after edge
   E edge                end of the run
 Every stream sample, FIFO drop, live flag edge, sdf_irq edge and read of a status-like
@@ -46,6 +47,7 @@ class Record:
         self.presents = []
         self.pops = []
         self.irq = []
+        self.mclk = []
         self.live = {kind: [[] for _ in range(d.NCH)] for kind in KINDS}
         self.drops = []
         self.end = None
@@ -83,6 +85,8 @@ class Record:
             self.pops.append(int(f[1]))
         elif tag == "I":
             self.irq.append((int(f[1]), int(f[2])))
+        elif tag == "M":
+            self.mclk.append((int(f[1]), int(f[2])))
         elif tag == "F":
             self.live[f[3]][int(f[2])].append((int(f[1]), int(f[4])))
         elif tag == "D":
@@ -132,6 +136,7 @@ class Checker:
             "trip_lat_max": 0,
             "trip_irq": 0,
             "aligned": 0,
+            "mclk_edges": 0,
         }
         self.trip_lats = []
         self.fits = []
@@ -282,6 +287,9 @@ class Checker:
                         if v and e + d.STICKY_LAT + d.IRQ_LAT in rises:
                             self.stats["trip_irq"] += 1
         self.stats["aligned"] += self.aligned(seg, accepted + drops)
+        mclk = seg.mclk()
+        if self.compare_changes("%s: sdf_mclk_out" % tag, mclk, [(e, bool(v)) for e, v in rec.mclk], start, end):
+            self.stats["mclk_edges"] += len(mclk)
         # reads of registers that the bench's register model leaves to this checker
         data_regs = {ch: tl.StepSignal(0) for ch in range(d.NCH)}
         for s in sorted(accepted + drops, key=lambda s: s["W"]):

@@ -319,6 +319,36 @@ class Segment:
                 stuck_events.append((off + 1, False))
         return bool_changes(loss_events), bool_changes(stuck_events)
 
+    # ---------------------------------------------------------------- modulator clock
+    def mclk(self):
+        """sdf_mclk_out changes [(edge, value)] (section 4.1): MCLK_EN written 1 at w while
+        stopped gives a rising edge at w + 1; a period rising at e falls at e + H and ends at
+        e + 2H, H = MCLK_DIV + 2 taken at e; it runs on if MCLK_EN is 1 in the period's last
+        cycle, else the output stays low."""
+        gctrl = self.regs[d.A_GCTRL]
+        events = []
+        edge = self.start
+        while True:
+            # stopped: the first edge after which MCLK_EN is 1
+            rise = None
+            if gctrl.value_after(edge) & 1:
+                rise = edge + 1
+            else:
+                for w, value in zip(gctrl.edges, gctrl.values):
+                    if w > edge and value & 1:
+                        rise = w + 1
+                        break
+            if rise is None or rise > self.end:
+                break
+            while rise is not None and rise <= self.end:
+                half = ((gctrl.value_after(rise - 1) >> d.F_MCLK_DIV_LSB) & 0x3F) + d.MCLK_HALF_OFS
+                events.append((rise, True))
+                events.append((rise + half, False))
+                end = rise + 2 * half
+                rise = end if gctrl.value_after(end - 1) & 1 else None
+            edge = end - 1
+        return bool_changes([e for e in events if e[0] <= self.end])
+
     # ---------------------------------------------------------------- status, irq
     def status(self, live, drops):
         """STATUS and STATUS2 as StepSignals from the live flag rises, drops and W1C writes."""

@@ -31,14 +31,24 @@ sdf_parse = line=$$(sed -e 's/\#.*//' $(SDF_LIST) | awk -v t=$$t '$$1==t'); \
 	figs=$$(echo "$$line" | awk '{for (i = 4; i <= NF; i++) if ($$i !~ /^\+/) printf "--expect %s ", $$i}'); \
 	s=$$(echo "$$args" | tr ' ' '\n' | sed -n 's/^+seed=//p'); s=$${s:-1}
 
-.PHONY: sdf-top-tests sdf-top-build sdf-top-cases $(SDF_RUNS)
+.PHONY: sdf-top-tests sdf-top-build sdf-top-cases sdf-top-cmp $(SDF_RUNS)
 
 test: sdf-top-tests
 
 sdf-top-tests:
 	@$(MAKE) --no-print-directory sdf-top-build sdf-top-cases
 	@$(MAKE) --no-print-directory -j$(SDF_JOBS) $(SDF_RUNS)
+	@$(MAKE) --no-print-directory sdf-top-cmp
 	@echo "sdf-top-tests: PASS"
+
+# A test run by both simulators leaves the same record (lines of one edge in any order).
+SDF_BOTH := $(filter $(SDF_VL_TESTS),$(SDF_IVL_TESTS))
+sdf-top-cmp:
+	@for t in $(SDF_BOTH); do \
+	  cmp -s <(sort $(SDF_BUILD)/vl/$$t.rec) <(sort $(SDF_BUILD)/ivl/$$t.rec) \
+	    || { echo "top sdf cmp $$t: Verilator and Icarus records differ"; exit 1; }; \
+	  echo "top sdf cmp $$t: verilator == icarus ($$(grep -c '^P' $(SDF_BUILD)/vl/$$t.rec) samples)"; \
+	done
 
 sdf-top-build: $(SDF_BUILD)/vl/sim $(if $(SDF_IVL_TESTS),$(SDF_BUILD)/ivl/sim.vvp)
 

@@ -208,3 +208,21 @@ def test_scoreboard_on_a_record(tmp_path):
     checker.run()
     assert checker.errors and "stream sample 0" in checker.errors[0]
     assert model.df_fields(0x00000304) == (4, 4, 0)
+
+
+def test_mclk_out():
+    """sdf_mclk_out: first rise at w + 1, H taken at each rise, the period finishes after
+    MCLK_EN falls, seamless when set again before its end."""
+    writes = [
+        reg_write(10, d.A_GCTRL, 0x001),
+        reg_write(20, d.A_GCTRL, 0x301),  # H = 5 from the next rising edge
+        reg_write(40, d.A_GCTRL, 0x300),  # stop: the period from 33 ends at 43
+        reg_write(50, d.A_GCTRL, 0x001),  # H = 2 again, first rise at 51
+        reg_write(52, d.A_GCTRL, 0x000),
+        reg_write(54, d.A_GCTRL, 0x001),  # set again within the period: runs on
+    ]
+    seg = segment({}, writes, end=70)
+    rises = [e for e, v in seg.mclk() if v]
+    falls = [e for e, v in seg.mclk() if not v]
+    assert rises == [11, 15, 19, 23, 33, 51, 55, 59, 63, 67]
+    assert falls == [13, 17, 21, 28, 38, 53, 57, 61, 65, 69]

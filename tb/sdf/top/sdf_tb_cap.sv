@@ -8,6 +8,7 @@ module sdf_tb_cap #(
     parameter integer CHANNEL = 0
 ) (
     input logic        clk,
+    input logic        armed,     // after the power-on reset
     input logic [31:0] tb_edge,   // edges so far; this posedge is tb_edge + 1
     input logic [31:0] rec_fd,
     input logic        mdat,
@@ -38,8 +39,10 @@ module sdf_tb_cap #(
   end
 
   task automatic log_bit(input integer sample_edge);
-    $fdisplay(rec_fd, "C %0d %0d %0d", CHANNEL, sample_edge, sample_q[sample_edge%256]);
-    captures = captures + 1;
+    if (armed) begin
+      $fdisplay(rec_fd, "C %0d %0d %0d", CHANNEL, sample_edge, sample_q[sample_edge%256]);
+      captures = captures + 1;
+    end
   endtask
 
   always @(posedge clk) begin : rec

@@ -158,6 +158,11 @@ task automatic scen_cmp_hyst();
     run_for(4000);
     wr(SDF_A_STATUS, 32'hFFFF_FFFF);
   end
+  // clears back to back while channel 5 trips at every bit: some set in the edge of their clear
+  for (round = 0; round < 24; round = round + 1) begin
+    u_apb.b2b = 1'b1;
+    wr(SDF_A_STATUS, 32'h0000_2020);
+  end
   // the 16-bit threshold limits: HI at -32768 and LO at 32767 trip on the first compared output
   for (ch = 0; ch < 8; ch = ch + 2) ctrl(ch, 4'd0);
   for (ch = 0; ch < 8; ch = ch + 2) wr(ch_addr(ch, SDF_O_CMP_THR), thr_word(-32768, 32767));
@@ -218,6 +223,9 @@ task automatic scen_clk_loss();
   // a slower clock from the next period: H = 5, channel 3 now captures, channel 2 times out
   mclk_on(3);
   run_for(1500);
+  // the slowest clock, ratio 130: every SDLY captures; the timeouts trip in each period
+  mclk_on(63);
+  run_for(2000);
   mclk_on(0);
   run_for(1000);
   wr(SDF_A_STATUS, 32'hFFFF_FFFF);
@@ -273,6 +281,8 @@ endtask
 // channel, sticky OVF, the FIFO level interrupt; W1C of OVF while still dropping.
 task automatic scen_fifo_ovf();
   integer ch;
+  integer round;
+  logic [31:0] level;
   mclk_on(0);
   for (ch = 0; ch < 4; ch = ch + 1) src_internal(ch, 3000 + 5000 * ch, 1000);
   src_external(4, 1'b0, 50000, 25000, 2000);
@@ -288,7 +298,18 @@ task automatic scen_fifo_ovf();
   run_for(1000);
   ready_mode = RDY_STALL;
   run_for(100);
-  wr(SDF_A_STATUS2, 32'h0000_00FF);
+  // clears back to back while drops set OVF, some in the edge of their clear, each followed by
+  // reads of STATUS2 and IRQ_SUM; the level interrupt off, so that sdf_irq shows OVF alone
+  wr(SDF_A_FIFO_CTRL, 32'd0);
+  for (round = 0; round < 24; round = round + 1) begin
+    u_apb.b2b = 1'b1;
+    wr(SDF_A_STATUS2, 32'h0000_00FF);
+    u_apb.b2b = 1'b1;
+    rd(SDF_A_STATUS2, level);
+    u_apb.b2b = 1'b1;
+    rd(SDF_A_IRQ_SUM, level);
+  end
+  wr(SDF_A_FIFO_CTRL, 32'd8);
   run_for(60);
   ready_mode = RDY_ALWAYS;
   run_for(1000);

@@ -142,6 +142,7 @@ module tb_sdf_top;
           .CHANNEL(gc)
       ) u_cap (
           .clk     (clk),
+          .armed   (armed && rst_n),
           .tb_edge (tb_edge),
           .rec_fd  (rec_fd),
           .mdat    (sdf_mdat[gc]),
@@ -233,6 +234,7 @@ module tb_sdf_top;
   // ------------------------------------------------------------ monitors
   // Values after edge tb_edge; recorded only out of reset (reset clears them silently).
   logic irq_q;
+  logic mclk_q;
   logic [7:0] live_q[0:3];
   logic sync_pin_q;
 
@@ -244,6 +246,12 @@ module tb_sdf_top;
     probe[2] = u_dut.sup_loss_q;
     probe[3] = u_dut.sup_stuck_q;
     if (armed && rst_n) begin
+      if (sdf_mclk_out !== mclk_q) begin
+        if (sdf_mclk_out !== 1'b0 && sdf_mclk_out !== 1'b1)
+          $fatal(1, "tb_sdf_top: sdf_mclk_out unknown");
+        $fdisplay(rec_fd, "M %0d %0d", tb_edge, sdf_mclk_out);
+        mclk_q = sdf_mclk_out;
+      end
       if (sdf_irq !== irq_q) begin
         if (sdf_irq !== 1'b0 && sdf_irq !== 1'b1) $fatal(1, "tb_sdf_top: sdf_irq unknown");
         $fdisplay(rec_fd, "I %0d %0d", tb_edge, sdf_irq);
@@ -262,7 +270,8 @@ module tb_sdf_top;
       end
       for (ch = 0; ch < 4; ch = ch + 1) live_q[ch] = probe[ch];
     end else begin
-      irq_q = 1'b0;
+      mclk_q = 1'b0;
+      irq_q  = 1'b0;
       for (ch = 0; ch < 4; ch = ch + 1) live_q[ch] = 8'd0;
     end
   end
@@ -460,6 +469,8 @@ module tb_sdf_top;
 
   task automatic finish_run();
     integer total;
+    @(negedge clk);
+    #1;  // the monitors have recorded everything up to this edge
     $fdisplay(rec_fd, "E %0d", tb_edge);
     $fclose(rec_fd);
     total = checks + u_apb.checks + u_sink.checks;
@@ -488,6 +499,7 @@ module tb_sdf_top;
     sdf_sync_in = 1'b0;
     sdf_out_ready = 1'b0;
     irq_q = 1'b0;
+    mclk_q = 1'b0;
     sync_pin_q = 1'b0;
     for (ch = 0; ch < 4; ch = ch + 1) live_q[ch] = 8'd0;
     for (ch = 0; ch < 8; ch = ch + 1) begin
