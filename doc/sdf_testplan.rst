@@ -108,11 +108,14 @@ cmp_hyst       trip   vl      comparators of every order with Rc 1 .. 32, thresh
                               set to the stimulus, periodic W1C, IRQ_EN on CMP; then THR_HI -32768
                               and THR_LO 32767, HYST 65535
 clk_loss       sine8  vl      external clocks held, SDLY >= 2H, MCLK_EN off and quickly back on,
-                              MCLK_DIV changed while running; timeouts 5 .. 50 and off
-stuck          sine8  vl      stuck bits injected for 29 .. 325 bits against STUCK_N 0, 2, 3, 30, 40,
-                              60, 100, 255 (counter saturation)
+                              MCLK_DIV changed while running, up to 63 (ratio 130); timeouts 5 .. 50
+                              and off
+stuck          sine8  vl      stuck bits injected for 29 .. 325 bits against STUCK_N 0, 1 (set from
+                              the first bit on), 2, 30, 40, 60, 100, 255 (counter saturation)
 fifo_ovf       sine8  vl      the worst case rate with the sink stalled and slow: drops, GAP, sticky
-                              OVF with W1C during drops, FIFO level interrupt (THR 8, 16, off)
+                              OVF with back-to-back W1C during drops, each followed by reads of
+                              STATUS2, IRQ_SUM and DATA (dropped samples reach DATA), FIFO level
+                              interrupt (THR 8, 16, off)
 apb_illegal    sine8  vl,ivl  reads of all 1,024 aligned addresses and misaligned ones, writes outside
                               the map, misaligned, to every read-only register with every strobe,
                               locked writes, ORD 0/5/6/7, RATIO_M1 0..2 whole and by one lane,

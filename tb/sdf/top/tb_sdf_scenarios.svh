@@ -252,7 +252,7 @@ task automatic scen_stuck();
   ch_setup(0, clk_word(0, 0, 1), SDF_R_DF, 0, SDF_R_CMP, THR_NEVER, sup_word(0, 40));
   ch_setup(1, clk_word(0, 0, 2), SDF_R_DF, 0, SDF_R_CMP, THR_NEVER, sup_word(0, 100));
   ch_setup(2, clk_word(0, 0, 2), SDF_R_DF, 0, SDF_R_CMP, THR_NEVER, sup_word(0, 255));
-  ch_setup(3, clk_word(0, 0, 3), SDF_R_DF, 0, SDF_R_CMP, THR_NEVER, sup_word(0, 3));
+  ch_setup(3, clk_word(0, 0, 3), SDF_R_DF, 0, SDF_R_CMP, THR_NEVER, sup_word(0, 1));
   ch_setup(4, clk_word(1, 0, 0), SDF_R_DF, 0, SDF_R_CMP, THR_NEVER, sup_word(0, 2));
   ch_setup(5, clk_word(1, 1, 0), SDF_R_DF, 0, SDF_R_CMP, THR_NEVER, sup_word(0, 60));
   ch_setup(6, clk_word(1, 0, 0), SDF_R_DF, 0, SDF_R_CMP, THR_NEVER, sup_word(0, 0));
@@ -308,6 +308,8 @@ task automatic scen_fifo_ovf();
     rd(SDF_A_STATUS2, level);
     u_apb.b2b = 1'b1;
     rd(SDF_A_IRQ_SUM, level);
+    u_apb.b2b = 1'b1;
+    rd(ch_addr(round % 8, SDF_O_DATA), level);  // DATA takes dropped samples too
   end
   wr(SDF_A_FIFO_CTRL, 32'd8);
   run_for(60);
