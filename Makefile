@@ -67,7 +67,7 @@ test: model-test unit-tests top-tests
 	@echo "test: PASS"
 
 model-test:
-	$(PYTHON) -m pytest -q -s model/tests
+	$(PYTHON) -m pytest -q -s model/tests model/sdf/tests
 
 # Unit tests run in parallel; each builds in its own folder.
 unit-tests:
@@ -116,6 +116,7 @@ unit-validate: $(VECTORS)
 -include formal/formal.mk
 -include tests/mutants/mutants.mk
 -include tb/sdf/unit/units.mk
+-include tb/sdf/sdf.mk
 
 # ------------------------------------------------------------------ elab
 elab:
