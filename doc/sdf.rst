@@ -599,11 +599,12 @@ cycle after edge *g + 2*.
 
 Testbench models, in plain modules so that the top bench runs in Verilator and Icarus:
 
-* ``sdf_mod2``: a second-order sigma-delta modulator per channel (two integrators, one-bit
-  quantizer, double precision), driven by sine plus uniform noise, amplitude up to 0.9 of full
-  scale. Per channel: mode, rate (internal: MCLK_DIV; external: own period >= 4 cycles, own
-  phase), output delay after its clock edge, clock loss (clock held) and stuck data injected on
-  command. It records every bit with its sample edge *s_k*.
+* a second-order sigma-delta modulator per channel (``model/sdf/sdf_mod2.py``: two
+  integrators, one-bit quantizer, double precision), driven by sine plus uniform noise,
+  amplitude up to 0.9 of full scale; its bitstreams are written to files and replayed by the
+  bench's per-channel source. Per channel: mode, rate (internal: MCLK_DIV; external: own period
+  >= 4 cycles, own phase), output delay after its clock edge, clock loss (clock held) and stuck
+  data injected on command. The bench records every bit with its sample edge *s_k*.
 * a stream sink with random back-pressure (``+ready_pct``), checking valid/payload hold;
 * an APB4 master with random legal and illegal accesses (undefined addresses, misaligned,
   read-only, locked, out-of-range fields, partial strobes), checking PRDATA and PSLVERR against a
