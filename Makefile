@@ -121,8 +121,16 @@ clean:
 	rm -rf $(BUILD)
 
 # ------------------------------------------------------------------ pnr (release only, not in CI)
+PNR_CORES ?= $(JOBS)
+PNR_RUN   := $(BUILD)/pnr
+.PHONY: pnr pnr-report
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
-	@mkdir -p $(BUILD)/pnr
-	$(MAKE) -C $(BUILD)/pnr -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/flow/config.mk \
-	    REPO_ROOT=$(CURDIR) NUM_CORES=$(JOBS) WORK_HOME=$(CURDIR)/$(BUILD)/pnr
+	@mkdir -p $(PNR_RUN)
+	$(MAKE) -C $(PNR_RUN) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/flow/config.mk \
+	    REPO_ROOT=$(CURDIR) NUM_CORES=$(PNR_CORES) WORK_HOME=$(CURDIR)/$(PNR_RUN)
+	$(PYTHON) flow/report_pnr.py $(PNR_RUN)
+
+# Figures and sign-off checks of an existing run only.
+pnr-report:
+	$(PYTHON) flow/report_pnr.py $(PNR_RUN)

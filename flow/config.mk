@@ -35,4 +35,9 @@ export PDN_TCL            = $(REPO_ROOT)/flow/pdn.tcl
 export PLACE_PINS_ARGS    = -exclude top:* -exclude bottom:* -exclude left:0-420 -exclude left:1020-1300
 export PLACE_DENSITY      = 0.55
 export HOLD_SLACK_MARGIN  = 0.1
+# Hold at the SRAM macro inputs is repaired again on the routed, extracted design, where the
+# global-route estimate fell about 0.4 ns short; per-corner sign-off figures after the final
+# report (flow/hold_eco.tcl, flow/corner_report.tcl).
+export POST_DETAIL_ROUTE_TCL = $(REPO_ROOT)/flow/hold_eco.tcl
+export POST_FINAL_REPORT_TCL = $(REPO_ROOT)/flow/corner_report.tcl
 export USE_FILL           = 1

@@ -1,0 +1,59 @@
+# Sign-off figures per corner after the final report (POST_FINAL_REPORT_TCL of config.mk),
+# on the extracted parasitics the final report read: worst setup and hold slack and violating
+# endpoints per corner, unrouted signal nets, cells and area. flow/report_pnr.py reads it.
+set usp_rpt $::env(REPORTS_DIR)/6_usp_signoff.rpt
+set usp_out [open $usp_rpt w]
+
+foreach corner $::env(CORNERS) {
+  set scene [sta::find_scene $corner]
+  if { $scene == "NULL" } {
+    error "corner_report: no scene $corner"
+  }
+  foreach {check min_max} {setup max hold min} {
+    set slack [sta::worst_slack_scene $scene $min_max]
+    if { $slack > 1e29 } {
+      error "corner_report: no constrained $check path at corner $corner"
+    }
+    puts $usp_out [format "slack %s %s %.3f" $corner $check [expr { $slack * 1e9 }]]
+  }
+}
+
+set block [ord::get_db_block]
+set unrouted 0
+set cells 0
+set macros 0
+set area 0.0
+set dbu [$block getDbUnitsPerMicron]
+foreach net [$block getNets] {
+  if { [$net getSigType] != "SIGNAL" && [$net getSigType] != "CLOCK" } {
+    continue
+  }
+  if { [expr { [llength [$net getITerms]] + [llength [$net getBTerms]] }] < 2 } {
+    continue
+  }
+  if { [$net getWire] == "NULL" } {
+    incr unrouted
+  }
+}
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if { [$master isFiller] || [$master getType] == "CORE_SPACER" } {
+    continue
+  }
+  if { [$master isBlock] } {
+    incr macros
+  } else {
+    incr cells
+  }
+  set area [expr { $area + double([$master getWidth]) * [$master getHeight] / $dbu / $dbu }]
+}
+set die [$block getDieArea]
+puts $usp_out "unrouted $unrouted"
+puts $usp_out "cells $cells"
+puts $usp_out "macros $macros"
+puts $usp_out [format "area %.0f" $area]
+puts $usp_out [format "die %.1f %.1f" [expr { double([$die dx]) / $dbu }] \
+  [expr { double([$die dy]) / $dbu }]]
+puts $usp_out "end"
+close $usp_out
+puts "corner_report: wrote $usp_rpt"
