@@ -134,3 +134,6 @@ pnr:
 # Figures and sign-off checks of an existing run only.
 pnr-report:
 	$(PYTHON) flow/report_pnr.py $(PNR_RUN)
+
+# gl-test, gl-xreset: see tb/gl/gl.mk
+include tb/gl/gl.mk
