@@ -37,7 +37,10 @@ foreach net [$block getNets] {
 }
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
-  if { [$master isFiller] || [$master getType] == "CORE_SPACER" } {
+  # physical-only cells (fill, well taps, end caps) are not counted
+  set type [$master getType]
+  if { [$master isFiller] || $type == "CORE_SPACER" || $type == "CORE_WELLTAP" ||
+    [string match "ENDCAP*" $type] } {
     continue
   }
   if { [$master isBlock] } {

@@ -29,7 +29,7 @@ proc usp_eco_locations { block } {
   return $where
 }
 
-set usp_eco_margin 0.05
+set usp_eco_margin 0.1
 if { [env_var_exists_and_non_empty USP_HOLD_ECO_MARGIN] } {
   set usp_eco_margin $::env(USP_HOLD_ECO_MARGIN)
 }
@@ -48,8 +48,11 @@ usp_eco_extract pre_eco
 puts [format "hold_eco: before repair, worst hold %.3f ns, worst setup %.3f ns" \
   [usp_eco_worst min] [usp_eco_worst max]]
 
+# The first pass repairs to the margin; a further pass only runs on a violation left after
+# re-route and extraction (each pass routes the design again).
 for { set pass 1 } { $pass <= $usp_eco_passes } { incr pass } {
-  if { [usp_eco_worst min] >= $usp_eco_margin } {
+  set worst_hold [usp_eco_worst min]
+  if { $worst_hold >= $usp_eco_margin || ($pass > 1 && $worst_hold >= 0) } {
     break
   }
   set before [usp_eco_locations $block]

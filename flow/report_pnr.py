@@ -2,6 +2,7 @@
 """Sign-off figures of a make pnr run (arguments: run folder, default build/pnr; design name).
 Fails on a missing report or section, an unrouted net, a router DRC violation, or negative
 setup or hold slack at either corner; prints the figures the README quotes."""
+import glob
 import re
 import sys
 
@@ -52,6 +53,11 @@ def main(run, design):
                       read(f"{run}/logs/{base}/6_report.log"))
     if not util:
         fail("6_report.log has no design area")
+    runtime = 0.0
+    for log in sorted(glob.glob(f"{run}/logs/{base}/[0-9]_*.log")):
+        for stamp in re.findall(r"Elapsed time: ([\d:.]+)\[h:\]min:sec", read(log)):
+            parts = [float(p) for p in stamp.split(":")]
+            runtime += sum(v * 60 ** i for i, v in enumerate(reversed(parts)))
     eco = re.findall(r"hold_eco: (before repair|after pass \d+), worst hold ([-\d.]+) ns",
                      route_log)
 
@@ -65,7 +71,8 @@ def main(run, design):
     print(f"cells {int(fig['cells'][0])} + {int(fig['macros'][0])} macros, "
           f"cell area {fig['area'][0]:.0f} um2, design area {float(util[-1][0]):.0f} um2 "
           f"({util[-1][1]} % utilization), die {die_x / 1000:.2f} x {die_y / 1000:.2f} mm")
-    print(f"router DRC violations {drc}, unrouted nets {int(fig['unrouted'][0])}")
+    print(f"router DRC violations {drc}, unrouted nets {int(fig['unrouted'][0])}, "
+          f"flow steps {runtime / 60:.0f} min")
 
     errors = []
     for corner in CORNERS:
