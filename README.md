@@ -53,7 +53,19 @@ The test command, which CI runs:
 - `make mutants`: the deliberate one-line faults of `tests/mutants/mutants.tsv`, each applied to
   a copy under `build/mutants/` and run against its test.
 - `make unit-<name>`, `make top-run/<mask>/<test>`: one test.
-- `make pnr`: the OpenROAD flow (release only, not part of CI).
+- `make pnr`: the OpenROAD flow (release only, not part of CI; `PNR_CORES` sets its cores),
+  with a hold repair on the routed and extracted design that routes the nets it touched again,
+  then the sign-off check `make pnr-report` (also alone on an existing run): it fails on a
+  missing report or section, an unrouted net, a router DRC violation, or negative setup or
+  hold slack at the slow (1.08 V) or fast (1.32 V) corner, and prints the figures below.
+- `make gl-test`, `make gl-xreset` (release only, not part of CI): the flow's synthesized
+  netlist under Icarus with the IHP cell models (no timing) and the project's models of the
+  two SRAM macros (`tb/gl/`). `gl-test` runs the top-level test `dct_main` with 6 ticks,
+  self-checked against the reference model's case files; `gl-xreset` starts from unknown
+  state, holds reset for 6 cycles and checks every status, result and AXI handshake output
+  and every AXI address, length and control field for X or Z in each cycle from the second
+  reset cycle to 48 cycles after release, with enable low. Without a netlist from `make pnr`
+  they run the flow's synthesis step first.
 
 `.ci/run` installs what the checks use and runs the test command from a fresh clone.
 
@@ -98,6 +110,8 @@ Measured figures (targets are the requirements'):
 | 80 MHz on IHP SG13G2, setup, after global route, slow / fast corner | worst slack +1.20 ns / +5.78 ns | >= 0 | `make pnr` (not part of CI; `5_global_route.rpt`) |
 | 80 MHz, hold, after detailed route, slow / fast | -0.21 ns (7 endpoints) / -0.19 ns (32 endpoints), all at SRAM macro inputs | >= 0 | `make pnr` (routed database, extracted with the platform's RC rules) |
 | routing | every net routed, 0 router DRC violations, 34,276 cells + 5 macros on 1.8 x 1.3 mm | clean | `make pnr` |
+| synthesized netlist, top-level DCT test, 6 ticks (Icarus, cell models without timing) | 6 of 6 spectra bit-exact, 203 checks | pass | `make gl-test` |
+| synthesized netlist, reset from unknown state, 6 reset and 48 idle cycles | no unknown bit in 1,802 output checks | 0 | `make gl-xreset` |
 
 The 559 cycles are 551 executed instructions plus the fixed 8 of the pipeline (specification
 section 9); both programs use the same schedule (specification section 12).
