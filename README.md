@@ -1,129 +1,201 @@
 # ubiety-spectra
 
-A statically scheduled VLIW datapath with trimmed interconnect that turns 32-sample vibration
-frames into 32-point DCT-II spectra, or, with a second program, 16-tap FIR low-pass frames,
-for the condition-monitoring option of industrial drives. Every frame finishes a fixed number
-of cycles after its `frame_tick`, whatever the bus does; an AXI4 master loads the program and
-moves frames and spectra through double-buffered banks.
+Signal-processing blocks for the condition-monitoring option of industrial drives, each usable
+alone, all on one 80 MHz clock for IHP SG13G2.
 
-- Register file 32 x 16 with 4 read and 3 write ports; two crossbars whose absent links
+- **The engine** (`usp_top`, prefix `usp_`): a statically scheduled VLIW datapath with trimmed
+  interconnect that turns 32-sample vibration frames into 32-point DCT-II spectra or, with a
+  second program, 16-tap FIR low-pass frames. Every frame finishes a fixed number of cycles
+  after its `frame_tick`, whatever the bus does; an AXI4 master loads the program and moves
+  frames and spectra through double-buffered banks. Register file 32 x 16 with 4 read and 3
+  write ports and a rotating region for delay lines; two crossbars whose absent links
   (`LINK_MASK`) lose their mux inputs; two MACs with their own coefficient memories and 40-bit
-  accumulators; one ALU with frame-bank load and store; hardware loops only.
-- Verilog-2005 RTL, SystemVerilog testbenches and bound checkers (Verilator 5.052, Icarus 13),
-  a bit-true NumPy reference model with SciPy as the independent check.
-- Target: IHP SG13G2, one 80 MHz clock.
+  accumulators; one ALU with frame-bank load and store; hardware loops only. Specification
+  [doc/spec.rst](doc/spec.rst), test plan [doc/testplan.rst](doc/testplan.rst).
+- **The sigma-delta front end** (`sdf_top`, prefix `sdf_`): eight channels of sigma-delta
+  modulator bitstreams (internal or external modulator clock) through sinc1..4 data filters
+  (ratio 4..256, offset, shift, Q15 saturation) into one channel-tagged valid/ready sample
+  stream behind a 16-deep FIFO that never drops a sample silently; per channel a sinc1..3
+  comparator filter with high and low thresholds and hysteresis, missing-clock and stuck-data
+  supervision; an APB4 register bank with sticky status and one level interrupt. Specification
+  [doc/sdf.rst](doc/sdf.rst), test plan [doc/sdf_testplan.rst](doc/sdf_testplan.rst) and
+  section 10 of [doc/testplan.rst](doc/testplan.rst) (unit tests).
 
-The specification is [doc/spec.rst](doc/spec.rst); the test plan is
-[doc/testplan.rst](doc/testplan.rst).
+Verilog-2005 RTL, SystemVerilog testbenches and bound checkers (Verilator 5.052, Icarus 13),
+bit-true NumPy reference models with SciPy as the independent check.
 
 ## Repository
 
 | path | content |
 |---|---|
-| `rtl/` | one module per file; `usp_trimmed.f` and `usp_full.f` are the file lists of the trimmed and all-ones builds |
+| `rtl/` | engine: one module per file; `usp_trimmed.f` and `usp_full.f` are the file lists of the trimmed and all-ones builds |
 | `rtl/include/` | `usp_defs.vh` (shared localparams), `trimmed/` and `full/usp_link_mask.vh`, per-unit state encodings |
-| `model/` | instruction-set simulator, image packer and validator, math models, case generator, pytest suite |
-| `tests/cases/` | the DCT and FIR instruction-field tables, coefficient tables and the FIR design script |
-| `tb/unit/`, `tb/top/`, `tb/checkers/` | unit testbenches, the top-level environment, bound checkers |
-| `flow/` | elaboration script, cell-count report, OpenROAD settings (`config.mk`, SDC) |
+| `rtl/sdf/` | sigma-delta front end: one module per file, file list `sdf.f`, `include/sdf_defs.vh` |
+| `model/` | engine: instruction-set simulator, image packer and validator, math models, case generators (directed and random programs), pytest suite |
+| `model/sdf/` | sigma-delta front end: filter, comparator and supervision model, second-order modulator, case generator, run-record checker, pytest suite |
+| `tests/cases/` | engine programs (instruction-field tables), coefficient tables, FIR design script; sigma-delta bitstream recipes |
+| `tests/mutants/` | the deliberate one-line test faults, their candidate list and runner |
+| `tb/unit/`, `tb/top/`, `tb/checkers/`, `tb/gl/` | engine unit benches, top-level environment, bound checkers (both blocks), gate-level benches |
+| `tb/sdf/unit/`, `tb/sdf/top/` | sigma-delta front end unit benches and top-level bench |
+| `formal/` | SymbiYosys proofs of both blocks |
+| `flow/` | elaboration scripts, cell-count and sign-off reports, OpenROAD settings (`config.mk`, SDC; `flow/sdf/` for the front end) |
 | `.ci/run` | the CI entry point |
 
 ## Build and test
 
 Tools: Verilator 5.052, Icarus Verilog 13, Yosys 0.69 with `read_slang`, slang,
-verible-verilog-format, Python 3 with the packages pinned in `model/requirements.txt`
-(`make setup` installs them), and `PDK_ROOT` naming an IHP SG13G2 installation (the elaboration
-reads the SRAM macros' Liberty views for their port lists).
+verible-verilog-format, SymbiYosys with yices and bitwuzla, Python 3 with the packages pinned in
+`model/requirements.txt` (`make setup` installs them), and `PDK_ROOT` naming an IHP SG13G2
+installation (the elaboration reads the SRAM macros' Liberty views for their port lists). The
+release targets also need the OpenROAD flow scripts in `FLOW_HOME`.
 
 The test command, which CI runs:
 
     make lint test elab coverage formal mutants
 
-- `make lint`: Verilator `-Wall` and slang on both builds, verible format check. Waivers are
-  listed with their reasons in the Makefile and next to each inline `lint_off`.
-- `make test`: the model's pytest suite, every unit test (seeds 1 and 2, random initial
-  state, assertions on), every top-level test on both builds, the main DCT test under Icarus,
-  and the byte comparison of the trimmed and all-ones runs.
-- `make elab`: Yosys elaboration of both builds (no latch, no combinational loop, no undriven
-  or multiply driven net) and the cell-count report.
+Each target covers both blocks:
+
+- `make lint`: Verilator `-Wall` and slang on the engine's two builds and on `sdf_top`,
+  verible format check. Waivers are listed with their reasons in the Makefile and next to each
+  inline `lint_off`.
+- `make test`: the models' pytest suites; every unit test of both blocks (seeds 1 and 2,
+  random initial state, assertions on); every engine top-level test on both builds, the
+  constrained-random program tests, a set under Icarus and the byte comparison of the trimmed
+  and all-ones runs; the front end's top-level tests (Verilator, some also under Icarus).
+- `make elab`: Yosys elaboration of both engine builds and of `sdf_top` (no latch, no
+  combinational loop, no undriven or multiply driven net) and the cell-count report.
 - `make coverage`: every unit and top test rebuilt with Verilator coverage; line and branch
-  figures over `rtl/*.v` with the exclusions of `tb/coverage_exclusions.txt`, and the cover
-  points of the test plan.
+  figures over `rtl/*.v` and over `rtl/sdf/*.v`, each with its exclusions and reasons, and the
+  cover points of the test plans.
 - `make formal`: SymbiYosys proofs in `formal/` and their concurrent-SVA twins in Verilator.
-- `make mutants`: the deliberate one-line faults of `tests/mutants/mutants.tsv`, each applied to
-  a copy under `build/mutants/` and run against its test.
-- `make unit-<name>`, `make top-run/<mask>/<test>`: one test.
-- `make pnr`: the OpenROAD flow (release only, not part of CI; `PNR_CORES` sets its cores),
-  with a hold repair on the routed and extracted design that routes the nets it touched again,
-  then the sign-off check `make pnr-report` (also alone on an existing run): it fails on a
-  missing report or section, an unrouted net, a router DRC violation, or negative setup or
-  hold slack at the slow (1.08 V) or fast (1.32 V) corner, and prints the figures below.
-- `make gl-test`, `make gl-xreset` (release only, not part of CI): the flow's synthesized
-  netlist under Icarus with the IHP cell models (no timing) and the project's models of the
-  two SRAM macros (`tb/gl/`). `gl-test` runs the top-level test `dct_main` with 6 ticks,
-  self-checked against the reference model's case files; `gl-xreset` starts from unknown
-  state, holds reset for 6 cycles and checks every status, result and AXI handshake output
-  and every AXI address, length and control field for X or Z in each cycle from the second
-  reset cycle to 48 cycles after release, with enable low. Without a netlist from `make pnr`
-  they run the flow's synthesis step first.
+- `make mutants`: the deliberate one-line test faults of `tests/mutants/mutants.tsv`, each
+  applied to a copy under `build/mutants/` and run against its test.
+- `make unit-<name>`, `make top-run/<mask>/<test>`, `make rand-tests`, `make sdf-top-tests`:
+  parts of the above.
+
+Release targets, not part of CI:
+
+- `make pnr` (`PNR_CORES` sets its cores): the OpenROAD flow on the engine, with a hold repair
+  on the routed and extracted design that routes the nets it touched again, then the sign-off
+  check `make pnr-report` (also alone on an existing run): it fails on a missing report or
+  section, an unrouted net, a router DRC violation, or negative setup or hold slack at the slow
+  (1.08 V) or fast (1.32 V) corner, and prints the figures below.
+- `make gl-test`, `make gl-xreset`: the flow's synthesized netlist of the engine under Icarus
+  with the IHP cell models (no timing) and the project's models of the two SRAM macros
+  (`tb/gl/`). `gl-test` runs the top-level test `dct_main` with 6 ticks, self-checked against
+  the reference model's case files; `gl-xreset` starts from unknown state, holds reset for 6
+  cycles and checks every status, result and AXI handshake output and every AXI address,
+  length and control field for X or Z in each cycle from the second reset cycle to 48 cycles
+  after release, with enable low. Without a netlist from `make pnr` they run the flow's
+  synthesis step first.
+- `make sta-pre`: the engine's trimmed build synthesized by Yosys to IHP SG13G2 cells and timed
+  by OpenSTA at the slow corner before placement (data pins only): the worst path and the
+  worst stage-D paths.
+- `make sdf-synth`, `make sdf-sta`: the flow's synthesis of `sdf_top`, its cell count, and its
+  worst setup slack at the slow corner before placement (data pins only).
 
 `.ci/run` installs what the checks use and runs the test command from a fresh clone.
 
-## Status
+## Release 1.0 of the engine
 
-What runs and passes in this repository, each with the make target that shows it:
+The engine is complete for release 1.0 and does not grow after it:
 
-- Both programs, bit-exact against the reference model at the top level on both builds, with
-  the interval identical in every frame (`make top-tests`): 32-point DCT-II on eight channels
-  (72 frames) under a slave with up to 8 wait cycles per beat, 16 cycles before the first beat
-  and random ready; all inputs at -1.0; one channel; the FIR on eight channels with saturating
-  frames and `result_sat`.
+- the trimmed interconnect (two link masks, bit-identical results), the register file with its
+  rotating region (specification 4.10), two MACs, the ALU, hardware loops;
+- fixed-latency frame timing with double-buffered banks, overrun and bad-frame handling;
+- the AXI4 master for program load, frame fetch and spectrum drain, with read bursts that end
+  at RLAST so that no faulty slave can hold the engine in STOPPING unless it never ends a burst
+  (known issues);
+- load-time validation with the error codes of specification section 8;
+- two programs as instruction-field tables: the 32-point DCT-II and the 16-tap FIR as a
+  rotating delay-line loop (specification section 12).
+
+What runs and passes, each with the make target that shows it:
+
+- Both programs bit-exact against the reference model at the top level on both builds, with
+  the interval identical in every frame and equal to the model's L (`make top-tests`): the DCT
+  on eight channels (72 frames) under a slave with up to 8 wait cycles per beat, 16 cycles
+  before the first beat and random ready; all inputs at -1.0; one channel; the FIR on eight
+  channels with saturating frames, `result_sat` and `status_sat`.
+- 65 constrained-random legal and illegal programs (111 runs on the two builds, fixed seeds):
+  every ALU op and addressing mode, MAC modes, product sources, pointer modes and shifts, all
+  read ports and every link of the all-ones build, nested loops with counts 1 and 1,024, the
+  rotating region at every size class; each output bank compared word by word with the
+  instruction-set simulator, each interval equal to its L; one-field mutations of legal
+  programs into every error class rejected with the packer's code and index (`make
+  rand-tests`, part of `make test`).
 - Error handling at the top level (`make top-tests`): a tick one cycle early (dropped, overrun,
   schedule unchanged) and missing ticks; the last read beat exactly at the budget (good) and one
   cycle over (bad, zero result, on time, next frame good); SLVERR, DECERR, EXOKAY, wrong RID and
   RLAST faults on fetches, an early RLAST that ends a fetch burst (also the one in flight when
-  enable falls: STOPPING ends); stray R beats (`status_rd_fault`); SLVERR on a spectrum write, a
-  late spectrum drain and a dropped third drain request (`status_wr_err`, the memory holding the
-  predicted spectra word by word); an illegal link and an illegal rotation step in the last
-  program word, a register and a unit out of range, a bad header, END missing, a bus error during
-  load and bad configuration pins, each with the error code and index the model's packer
-  predicts; reset mid-frame and mid-burst; enable fall and re-rise with a reload.
+  enable falls: STOPPING ends, the next enable loads and runs); stray R beats
+  (`status_rd_fault`); SLVERR on a spectrum write, a late spectrum drain and a dropped third
+  drain request (`status_wr_err`, the memory holding the predicted spectra word by word); an
+  illegal link and an illegal rotation step in the last program word, a register and a unit out
+  of range, a bad header, END missing, a bus error during load and bad configuration pins, each
+  with the error code and index the model's packer predicts; reset mid-frame and mid-burst;
+  enable fall and re-rise with a reload.
 - The trimmed and all-ones builds write identical spectra with identical intervals, compared
   byte for byte; Icarus 13 runs the main DCT test and four more with the same result
   (`make top-tests`).
 - Unit tests of every unit with seeded random and directed cases, bad input, reset in
   operation and bound checkers (`make test`); the reference model's pytest suite (`make
   model-test`).
+- The key property, `result_valid` exactly L cycles after an accepted tick whatever the AXI
+  inputs do, proved by SymbiYosys over the program class of the known issues and checked as
+  concurrent SVA in every top-level Verilator run (`make formal`, `make top-tests`).
 
 Measured figures (targets are the requirements'):
 
 | figure | measured | target | make target |
 |---|---|---|---|
-| tick to `result_valid`, DCT and FIR | 559 cycles (7.0 us at 80 MHz) | <= 600 cycles | `make top-tests`, `make model-test` |
-| spread of that interval over all frames | 0 cycles | 0 | `make top-tests` |
-| DCT model against `scipy.fft.dct(x, type=2)/64` | max 1.469 LSB over 40,018 frames | <= 2 LSB | `make model-test` |
-| ISS of the DCT program against the DCT model | bit-exact, 2,018 frames | bit-exact | `make model-test` |
-| Yosys generic cells, trimmed / all-ones build | 20,739 / 24,211 | reported, no threshold | `make elab` |
-| `usp_xbar_rd` cells, trimmed / all-ones | 6 / 725 | reported | `make elab` |
+| tick to `result_valid`, DCT | 559 cycles (551 executed instructions + 8; 7.0 us at 80 MHz) | <= 600 cycles | `make top-tests`, `make model-test` |
+| tick to `result_valid`, FIR | 283 cycles (275 + 8; 3.5 us at 80 MHz) | <= 320 cycles | `make top-tests`, `make model-test` |
+| spread of that interval over all frames, worst allowed slave | 0 cycles | 0 | `make top-tests` |
+| DCT model against `scipy.fft.dct(x, type=2)/64` | max 1.469 LSB | <= 2 LSB | `make model-test` |
+| DCT program on the instruction-set simulator against `scipy.fft.dct(x, type=2)/64` | max 1.219 LSB | <= 2 LSB | `make model-test` |
+| FIR program on the instruction-set simulator against `scipy.signal.lfilter` with floor and sat16 | bit-exact, 624 frames (65 saturating) | bit-exact | `make model-test` |
+| links used: DCT / FIR / trimmed mask (their union) | `0x1_1102_0101` / `0x1_1102_0401` / `0x1_1102_0501` (7 links) | union, each program a strict subset | `make model-test` |
+| Yosys generic cells, trimmed / all-ones build | 20,426 / 22,238 | reported, no threshold | `make elab` |
+| `usp_xbar_rd` cells, trimmed / all-ones | 55 / 725 | reported | `make elab` |
 | `usp_xbar_wr` cells, trimmed / all-ones | 6 / 258 | reported | `make elab` |
+| `usp_rot` cells (same in both builds) | 640 | reported | `make elab` |
 | RTL line / branch coverage over `rtl/*.v`, unit, top and random runs (17 points excluded, each with its reason) | 100 % / 100 %: 127 of 127 lines, 248 of 248 branches (93.4 % / 96.9 % before exclusions) | 90 % | `make coverage` |
 | test-plan cover points hit (rotating region included) | 138 of 138 | all | `make coverage` |
 | control properties proved by SymbiYosys (each also run as SVA in Verilator) | 28 | key properties | `make formal` |
 | one-line RTL mutants killed (15 control, 15 datapath) | 29 of 30, 1 waived | survivors <= 2 waived | `make mutants` |
-| 80 MHz on IHP SG13G2, setup, after global route, slow / fast corner | worst slack +1.20 ns / +5.78 ns | >= 0 | `make pnr` (not part of CI; `5_global_route.rpt`) |
-| 80 MHz, hold, after detailed route, slow / fast | -0.21 ns (7 endpoints) / -0.19 ns (32 endpoints), all at SRAM macro inputs | >= 0 | `make pnr` (routed database, extracted with the platform's RC rules) |
-| routing | every net routed, 0 router DRC violations, 34,276 cells + 5 macros on 1.8 x 1.3 mm | clean | `make pnr` |
+| 80 MHz, slow corner, before placement (data pins), trimmed build: worst path / stage D to the operand registers / stage D to the register file | +0.447 ns (loader address adder) / +6.569 ns / +4.753 ns | >= 0 | `make sta-pre` |
+@@PNR@@
 | synthesized netlist, top-level DCT test, 6 ticks (Icarus, cell models without timing) | 6 of 6 spectra bit-exact, 203 checks | pass | `make gl-test` |
 | synthesized netlist, reset from unknown state, 6 reset and 48 idle cycles | no unknown bit in 1,802 output checks | 0 | `make gl-xreset` |
 
-The 559 cycles are 551 executed instructions plus the fixed 8 of the pipeline (specification
-section 9); both programs use the same schedule (specification section 12).
+## Sigma-delta front end
 
-The coverage, cover-point and mutant rows were measured with the rotating register region, the
-RLAST-ended read bursts and the stray-beat fault in the RTL (`make coverage`, `make mutants`;
-also `make rand-tests` and `make lint`). The other rows date from before those changes: `make
-formal`, `make elab`, `make model-test`, the Icarus runs of `make top-tests` and `make pnr` were
-not re-run with them.
+What runs and passes, each with the make target that shows it:
+
+- Unit benches of all ten units against references written in the benches from the
+  specification (boxcar convolution, hysteresis and supervision rules, queue model, register
+  tables), directed and random, with bad settings, reset in operation and random initial
+  state (`make test`).
+- Top-level tests (`make sdf-top-tests`, part of `make test`): eight modulators with their own
+  clock mode, rate and phase; every stream sample, FIFO drop, live flag, status bit and
+  interrupt edge recomputed by the model from the run record and compared edge by edge; all
+  eight channels at clk/4 with ratio 4 and order 4 at once (no bit, no sample lost);
+  ratio 256 order 4 with saturation; sync alignment; comparator hysteresis with every trip at
+  the specified latency; clock loss; stuck data; FIFO overflow under back-pressure; illegal APB
+  accesses; reset mid-run; random runs. Three tests also run under Icarus 13.
+- The model against `scipy.signal.lfilter` with the boxcar kernel raised to the order, orders
+  1..4 and ratios 4 to 256, including the full-scale +2^32 window (`make model-test`).
+
+| figure | measured | target | make target |
+|---|---|---|---|
+| samples delivered, eight channels at clk/4, ratio 4, order 4 | 10,983 bit-exact, 0 dropped | none lost | `make sdf-top-tests` |
+| comparator trip latency, every trip measured | c_k + 7 (flag), irq at c_k + 9, as specified | formula of the specification, 6.3 | `make sdf-top-tests` |
+| stream latency from the last bit of a window | at most 20 cycles | <= 24 | `make sdf-top-tests` |
+| Yosys generic cells, `sdf_top` flat | 38,449 | reported | `make elab` |
+| cells after the flow's synthesis (IHP SG13G2) | 107,642, of them 56,729 buffers, 6,792 flops | reported | `make sdf-synth` |
+| worst setup slack at 80 MHz, slow corner, before placement, data pins | +2.924 ns | >= 0 | `make sdf-sta` |
+@@SDF@@
 
 CI (`.ci/run`) runs `make lint test elab coverage formal mutants`.
 
@@ -137,9 +209,6 @@ Each line: what, and why.
   fewer than ARLEN + 1 beats) leaves that burst outstanding: frames keep their schedule and come
   out bad, but STOPPING waits for the burst until reset. AXI gives a master no way to cancel a
   burst.
-- The FIR program spends half of its 1,024 products on zero coefficients (banded matrix form);
-  a shorter 16-tap schedule needs per-output register addressing that this ISA does not have
-  without a generated straight-line program.
 - The formal proof that the loop stack never overflows (S4 in `formal/seq_stack.sby`) covers
   programs of up to 24 instructions; simulation covers longer ones.
 - The formal latency proof (F1..F4, `formal/latency*.sby`) covers programs of up to 512
@@ -159,3 +228,14 @@ Each line: what, and why.
   with `HOLD_SLACK_MARGIN = 0.1`; reruns from CTS with margins 0.5 and 0.35 stopped in CTS at
   the resizer's buffer limit (RSZ-0060) with one IMEM data input still at -0.116 ns. Next
   step: a post-route hold repair with incremental re-route. `make pnr` is not part of CI.
+- The stage-D path of the engine grew by about 2.5 ns with the rotating-register mapping in
+  front of the register file; it keeps positive slack before placement (`make sta-pre`), but the
+  layout figures above come from a run without that unit (see the hold line).
+- Sigma-delta front end: the bench keeps asynchronous edges off clk edges, so synchronizer
+  metastability is not simulated; reset during an APB transfer and modulator clocks outside the
+  limits of specification 4.2 are not tested.
+- Sigma-delta front end: a channel setting (thresholds included) can only change while that
+  channel is disabled (specification 9.1), and the data-filter latency is a bound (13 to 20
+  cycles after the window's last bit, depending on the comb slot), not a fixed value.
+- Sigma-delta front end: the flow's synthesis count carries 56,729 buffers inserted on wires,
+  so the cell count overstates the logic about twice; it has no layout run.
