@@ -5,11 +5,22 @@
 # Sourced inside the flow's detail_route.tcl; also runs alone on 5_2_route_pre_eco.odb.
 
 proc usp_eco_extract { tag } {
-  # Extracted RC for every routed net; nets the resizer changes are estimated by global route.
-  define_process_corner -ext_model_index 0 X
-  extract_parasitics -ext_model_file $::env(RCX_RULES)
+  # Extracted RC for every routed net, from a copy of the design in a second OpenROAD run:
+  # extraction re-orders the wires of the design it runs on, and the router cannot take such
+  # wires as they are. Nets the resizer changes later are estimated by global route.
+  set odb $::env(RESULTS_DIR)/5_2_route_$tag.odb
   set spef $::env(RESULTS_DIR)/5_2_route_$tag.spef
-  write_spef $spef
+  set script $::env(RESULTS_DIR)/5_2_route_$tag.extract.tcl
+  orfs_write_db $odb
+  set out [open $script w]
+  puts $out "source \$::env(SCRIPTS_DIR)/load.tcl"
+  puts $out "load_design [file tail $odb] 5_1_grt.sdc"
+  puts $out "define_process_corner -ext_model_index 0 X"
+  puts $out "extract_parasitics -ext_model_file \$::env(RCX_RULES)"
+  puts $out "write_spef $spef"
+  close $out
+  exec $::env(OPENROAD_EXE) -exit -no_init -no_splash -threads $::env(NUM_CORES) $script \
+    >@ stdout 2>@ stderr
   read_spef $spef
 }
 
@@ -95,9 +106,6 @@ if { ![info exists all_args] } {
     -output_maze $::env(RESULTS_DIR)/maze.log -verbose 1]
 }
 
-if { ![info exists usp_eco_standalone] } {
-  orfs_write_db $::env(RESULTS_DIR)/5_2_route_pre_eco.odb
-}
 set_propagated_clock [all_clocks]
 estimate_parasitics -global_routing
 usp_eco_extract pre_eco
@@ -117,7 +125,9 @@ for { set pass 1 } { $pass <= $usp_eco_passes } { incr pass } {
   # legalize the new buffers and move as few placed cells as possible
   detailed_placement -incremental
   check_placement -verbose
-  global_route -end_incremental \
+  # the new nets crowd the macro pin rows; the detailed router resolves what the global
+  # router reports as overflow there
+  global_route -end_incremental -allow_congestion \
     -congestion_report_file $::env(REPORTS_DIR)/congestion_hold_eco_$pass.rpt
 
   # Nets of new or moved cells lose their detailed wires; the router lays them again.

@@ -107,9 +107,10 @@ Measured figures (targets are the requirements'):
 | test-plan cover points hit | 42 of 42 | all | `make coverage` |
 | control properties proved by SymbiYosys (each also run as SVA in Verilator) | 23 | key properties | `make formal` |
 | one-line RTL mutants killed | 29 of 30, 1 waived | survivors <= 2 waived | `make mutants` |
-| 80 MHz on IHP SG13G2, setup, after global route, slow / fast corner | worst slack +1.20 ns / +5.78 ns | >= 0 | `make pnr` (not part of CI; `5_global_route.rpt`) |
-| 80 MHz, hold, after detailed route, slow / fast | -0.21 ns (7 endpoints) / -0.19 ns (32 endpoints), all at SRAM macro inputs | >= 0 | `make pnr` (routed database, extracted with the platform's RC rules) |
-| routing | every net routed, 0 router DRC violations, 34,276 cells + 5 macros on 1.8 x 1.3 mm | clean | `make pnr` |
+| 80 MHz on IHP SG13G2, after global route (estimate), worst over slow and fast corners | setup +1.80 ns, hold +0.10 ns | >= 0 | `make pnr` (not part of CI; `5_global_route.rpt`) |
+| 80 MHz, after detailed route, extracted with the platform's RC rules, before the post-route hold repair, worst over both corners | setup +1.99 ns, hold -0.128 ns (230 endpoints below the 0.1 ns repair margin) | >= 0 | `make pnr` (`5_2_route.log`, `hold_eco` lines) |
+| post-route hold repair | 217 delay cells, estimated worst hold +0.044 ns; no extracted figure after its re-route yet | >= 0 per corner | `make pnr`, `make pnr-report` |
+| routing before the hold repair | every net routed, 0 router DRC violations after two antenna passes (65 diodes); 34,278 instances incl. 5 macros on 1.8 x 1.3 mm | clean | `make pnr` |
 | synthesized netlist, top-level DCT test, 6 ticks (Icarus, cell models without timing) | 6 of 6 spectra bit-exact, 203 checks | pass | `make gl-test` |
 | synthesized netlist, reset from unknown state, 6 reset and 48 idle cycles | no unknown bit in 1,802 output checks | 0 | `make gl-xreset` |
 
@@ -141,9 +142,12 @@ Each line: what, and why.
   the top level.
 - In Verilator a flop with an asynchronous reset that is already low at time zero sees no reset
   edge until the first clock; the top-level bench enables the AXI checker after that edge.
-- Hold at 80 MHz is missed after detailed route by 0.21 ns (slow) and 0.19 ns (fast) at the
-  SRAM macros' data and address inputs (large hold requirements, about 0.4 ns lost from the
-  global-route estimate to extraction); setup is met with +1.7 ns. Best figure from the run
-  with `HOLD_SLACK_MARGIN = 0.1`; reruns from CTS with margins 0.5 and 0.35 stopped in CTS at
-  the resizer's buffer limit (RSZ-0060) with one IMEM data input still at -0.116 ns. Next
-  step: a post-route hold repair with incremental re-route. `make pnr` is not part of CI.
+- Hold at 80 MHz is not yet closed after detailed route: extracted, the worst hold slack over
+  both corners is -0.128 ns at the SRAM macros' inputs (setup +1.99 ns). Methods tried: a
+  global `HOLD_SLACK_MARGIN` of 0.1 (-0.21 ns slow, -0.19 ns fast after route), 0.5 and 0.35
+  (both stop in CTS at the resizer's buffer limit, RSZ-0060), and a hold repair on the routed,
+  extracted design (`flow/hold_eco.tcl`), which inserts 217 delay cells (estimated +0.044 ns)
+  and routes only the nets it touched again; its incremental global route reports overflow
+  at the macro pin rows (now allowed), and its re-route has not yet been shown to reach zero
+  router violations, so `make pnr-report` has no sign-off figure after the repair.
+  `make pnr` is not part of CI.
