@@ -512,7 +512,7 @@ cover point                         scenario                                    
 ``c_rot_step``                      a non-zero rot.step applied in D              rnd_t21..33, rnd_f11, rnd_f13..19, fir_main
 ``c_rot_base_wrap``                 a step with RRB + step >= RSZ (base wraps)    rnd_t21..24, rnd_t26..33, rnd_f11, rnd_f13..15, rnd_f17..19, fir_main
 ``c_rot_rd_wrap``                   a read port in use names q < RSZ with         rnd_t21, rnd_t22, rnd_t25..33, rnd_f11, rnd_f13..19, fir_main
-                                    q + RRB >= RSZ (the name wraps to the bottom)
+                                    q + RRB >= RSZ (the name wraps to r0 up)
 ``c_rot_wr_moved``                  a write port enabled with a destination       rnd_t22, rnd_t23, rnd_t25..33, rnd_f11, rnd_f13..19, fir_main
                                     q < RSZ while RRB != 0
 ``c_rot_rsz_off``                   RSZ 0, a register code in use                 rnd_t01..20, rnd_f01..10, DCT tests
@@ -588,7 +588,64 @@ proof (a failed or undecided one fails the target), and runs their concurrent-SV
 Verilator: the unit twins in ``tb/unit/formal_sva_<unit>/``, the latency twin in every
 top-level Verilator run (``make top-tests``).
 
-==============  ================================  ==================  =======================
+==============  ================================  ==================  ==============================
+proof           properties                        engine              concurrent-SVA twin
+==============  ================================  ==================  ==============================
+axi_rd          P1..P5 AR hold, one burst,        abc pdr             ``formal_sva_axi_rd``
+                ARLEN, 4 KB, RREADY while idle
+axi_wr          P1..P5 AW and W hold, WLAST, one  abc pdr             ``formal_sva_axi_wr``
+                burst, WSTRB
+ctrl            C1..C5 tick accept, result        abc pdr             ``formal_sva_ctrl``
+                pulse, fill bank, state codes,
+                no start while busy
+seq             S1..S3 IR zero, END valid, valid  abc pdr             ``formal_sva_seq``
+                while busy
+seq_stack       S4 loop stack room, programs of   smtbmc yices,       ``formal_sva_seq``
+                up to 24 instructions (cover      k-induction with
+                task seq_stack_cover)             lemmas
+loader          L1..L5 done/fail, writes while    abc pdr             ``formal_sva_loader``
+                loading, one request, hold, 4 KB
+latency,        F1 result_valid exactly at T+L    smtbmc bitwuzla,    ``usp_latency_chk``
+latency_body,   and only then; F2 RUN in T+1 ..   k-induction with    (``tb/top/tb_latency_sva.sv``)
+latency_b16,    T+L-1 (no tick accepted); F3 a    lemmas              bound to usp_ctrl with the
+latency_b32     tick there sets                                       case's L, in every top-level
+                ``status_overrun`` and nothing                        Verilator run
+                else does; F4 ARMED at T+L
+                (cover task latency_cover)
+==============  ================================  ==================  ==============================
+
+The latency proof runs the real ``usp_ctrl`` and ``usp_seq`` over an instruction memory that
+holds a symbolic program the loader accepts: N instructions, N any of 1..512, END at N-1, no
+loop or one LOOP at any address, so L = N + (count - 1) x body + 8. ``latency`` takes any count
+1..1,024 with bodies of 3..7 instructions, ``latency_body`` counts 1..8 with bodies of 3..509,
+``latency_b16`` and ``latency_b32`` any count with a body of 16 or 32 (the loops of the FIR and
+DCT programs); the words at N and above are free. The loader, both AXI masters and the datapath flags are free inputs
+of the controller, so every slave behaviour (ready, latency, response, RLAST, stray beats) is
+included; reset, ``enable`` and ``frame_tick`` are free too. Nested loops, and counts or bodies
+outside these ranges, are left to simulation. Faults planted on copies (result one cycle late,
+one extra loop iteration, overrun set by an accepted tick) fail the proof; the first and the
+third also fail the twin, in ``dct_main`` and ``dct_ticks``.
+
+``make mutants`` applies the 30 deliberate one-line faults of ``tests/mutants/mutants.tsv`` to
+copies and runs each against the test named in the table.
+
+Release checks on the flow's synthesized netlist of ``usp_top`` (``tb/gl/``, Icarus 13 with the
+IHP SG13G2 cell models without timing and the project's models of the two SRAM macros; not part
+of CI):
+
+==============  ================================================================================
+target          what it checks
+==============  ================================================================================
+gl-test         ``tb_top`` scenario ``dct_main`` with 6 ticks on the netlist, every spectrum
+                bit-exact against the model's case files, interval equal to L
+gl-xreset       from unknown state, reset held 6 cycles: every result, status and AXI handshake
+                output and every AXI address, length and control field 0 or 1 (no X, no Z) in
+                every cycle from the second reset cycle to 48 cycles after release, enable low
+==============  ================================================================================
+
+Both fail on a planted netlist fault (a removed reset on ARVALID fails gl-xreset, a crossed
+write-data bit fails gl-test).
+
 10. Sigma-delta front end unit tests
 ====================================
 
