@@ -7,6 +7,8 @@ SBY          ?= sby
 FORMAL_BUILD := $(BUILD)/formal
 FORMAL_PROOFS := axi_rd axi_wr ctrl seq seq_stack seq_stack_cover loader
 FORMAL_SVA    := axi_rd axi_wr ctrl seq loader
+# the sigma-delta front end's proofs and twins
+-include formal/sdf.mk
 
 .PHONY: formal formal-proofs formal-sva $(addprefix formal-,$(FORMAL_PROOFS)) \
         $(addprefix unit-formal_sva_,$(FORMAL_SVA))
