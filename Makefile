@@ -67,7 +67,7 @@ test: model-test unit-tests top-tests
 	@echo "test: PASS"
 
 model-test:
-	$(PYTHON) -m pytest -q -s model/tests
+	$(PYTHON) -m pytest -q -s model/tests model/sdf/tests
 
 # Unit tests run in parallel; each builds in its own folder.
 unit-tests:
@@ -115,6 +115,7 @@ unit-validate: $(VECTORS)
 -include tb/top/rand.mk
 -include formal/formal.mk
 -include tests/mutants/mutants.mk
+-include tb/sdf/sdf.mk
 
 # ------------------------------------------------------------------ elab
 elab:
