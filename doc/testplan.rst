@@ -145,11 +145,12 @@ bus read after the error, and the code held after enable falls.
 
 Random programs. ``make rand-tests`` (part of ``make top-tests``) runs the cases of
 ``tb/top/rand_tests.txt``, each drawn from a fixed seed by ``model/usp_randcases.py`` with the
-generator ``model/usp_randprog.py``: 32 programs that use only the links of the trimmed mask
-(run on both builds, dumps compared byte for byte), 18 that use every link (all-ones build only)
-and 13 illegal images (both builds), 63 cases and 108 runs in all; 12 of the trimmed-links
-programs, 8 of the all-links ones and 6 of the illegal images have a rotating register region
-(``rot on`` in the list).
+generator ``model/usp_randprog.py``: 33 programs that use only the links of the trimmed mask
+(run on both builds, dumps compared byte for byte), 19 that use every link (all-ones build only)
+and 13 illegal images (both builds), 65 cases and 111 runs in all; 12 of the trimmed-links
+programs, 8 of the all-links ones and 6 of the illegal images draw a rotating register region
+(``rot on`` in the list), and rnd_t33 and rnd_f19 fix RSZ at 31, the class no drawn case
+reached.
 
 * Legal programs. Loop layouts: none, one, two in sequence, nested to depth 2 (one or two inner
   loops, an inner loop right behind the outer LOOP and one ending one word before the outer
@@ -233,7 +234,8 @@ latency edges of 4.4, operand hold, write-port fan-out      rnd_t*, rnd_f*
 loops: counts 1 and 1,024, nesting, minimum body (4.8)      rnd_t*, rnd_f*
 read ports 2 and 3, every link of the all-ones build        rnd_f*
 OP, ROT, WCONF, LOOP at the top; REG, UNIT, END, LINK       rnd_bad_*
-rotating register region: RSZ classes, steps (4.10)         rnd_t21..32, rnd_f11..18
+rotating register region: RSZ classes, steps (4.10)         rnd_t21..33, rnd_f11..19,
+                                                            fir_main
 =========================================================  ===============================
 
 4. Bound invariants (Verilator only)
@@ -247,7 +249,11 @@ controller state; ``ctrl_seq_start`` to ``result_valid`` equal in every frame an
 burst ends at its first RLAST or its expected count; RVALID without a burst is allowed only in
 the tests that send stray beats on purpose). ``usp_rot_chk`` on ``usp_rot``: with an instruction
 in D the base lies in the region (0 with rotation off), the seven codes map as one permutation of
-the region, static codes unchanged, base 0 after a frame start.
+the region, static codes unchanged, base 0 after a frame start. ``usp_latency_chk`` on
+``usp_ctrl``, the twin of the latency proof (section 9), with the case's L: ``result_valid``
+exactly L cycles after each accepted tick and at no other time, RUN in T+1 .. T+L-1,
+``status_overrun`` set by a tick dropped there and by nothing else, ARMED at T+L with enable
+high; each run's log ends with its counts of results, dropped ticks and ticks taken at T+L.
 
 They run only in the Verilator build because Icarus 13 supports ``bind`` and concurrent
 assertions only in part; the Icarus build therefore leaves out ``tb_top_sva.sv`` (``USP_TB_SVA``
@@ -315,6 +321,10 @@ a third drain request overwrites the queued one                    drain_queue
 rule ROT never fires                                               bad_rot_last
 region wrap compare ``>`` for ``>=`` in ``usp_rot``                fir_main (bound
                                                                    ``usp_rot_chk``)
+result one cycle late                                              dct_main (bound
+                                                                   ``usp_latency_chk``)
+``status_overrun`` set by an accepted tick                         dct_ticks, dct_main (bound
+                                                                   ``usp_latency_chk``)
 =================================================================  ==========================
 
 7. Not covered
@@ -328,12 +338,6 @@ defined (it holds back the queued drain, one write burst outstanding). A slave t
 the remaining beats of a burst it has not ended (no RLAST, fewer than ARLEN + 1 beats) is not
 run: the master must wait for them (section 6.8).
 
-The rotating register region (specification 4.10) does not run at the top yet: the RTL rejects an
-image with RSZ > 0 with HEADER and does not check rule ROT, so the random cases with rotation
-and the ROT images are listed in ``tests/known_failures.txt``, and the cover points of rotation
-(a step, a base wrap, the RSZ classes, ``c_err_rot``) are not in ``tb_top_cover.sv``: they need
-``usp_rot``'s base and the loader's RSZ, which the RTL does not have.
-
 8. Coverage
 ===========
 
@@ -341,7 +345,8 @@ and the ROT images are listed in ``tests/known_failures.txt``, and the cover poi
 bench ``tb/unit/loader_abort`` and ``tb_top`` on both link masks with Verilator
 ``--coverage-line --coverage-user``, runs them with the seeds of ``make test`` (unit tests:
 seeds 1 and 2; top tests: every line of ``tb/top/tests.txt`` with its own plusargs, on the
-trimmed and the full build), merges the data with ``verilator_coverage --write`` into
+trimmed and the full build, and every run of ``tb/top/rand_tests.txt`` on its builds with the
+plusargs and pass rule of ``tb/top/rand.mk``), merges the data with ``verilator_coverage --write`` into
 ``build/coverage/merged.dat``, annotates the sources into ``build/coverage/annotate/`` and runs
 ``tb/coverage_report.py``. The report lists line, branch and combined figures per RTL file and
 in total, the uncovered points (``build/coverage/uncovered.txt``) and the cover points below.
@@ -504,9 +509,21 @@ cover point                         scenario                                    
 ``c_link_w2_mac0``                  write link 30: write port 2 from MAC0         rnd_f*
 ``c_link_w2_mac1``                  write link 31: write port 2 from MAC1         rnd_f*
 ``c_link_w2_alu``                   write link 32: write port 2 from ALU          rnd_t*, rnd_f*
+``c_rot_step``                      a non-zero rot.step applied in D              rnd_t21..33, rnd_f11, rnd_f13..19, fir_main
+``c_rot_base_wrap``                 a step with RRB + step >= RSZ (base wraps)    rnd_t21..24, rnd_t26..33, rnd_f11, rnd_f13..15, rnd_f17..19, fir_main
+``c_rot_rd_wrap``                   a read port in use names q < RSZ with         rnd_t21, rnd_t22, rnd_t25..33, rnd_f11, rnd_f13..19, fir_main
+                                    q + RRB >= RSZ (the name wraps to the bottom)
+``c_rot_wr_moved``                  a write port enabled with a destination       rnd_t22, rnd_t23, rnd_t25..33, rnd_f11, rnd_f13..19, fir_main
+                                    q < RSZ while RRB != 0
+``c_rot_rsz_off``                   RSZ 0, a register code in use                 rnd_t01..20, rnd_f01..10, DCT tests
+``c_rot_rsz_1``                     RSZ 1, code 0 in use                          rnd_f12
+``c_rot_rsz_small``                 RSZ 2..8, a region code in use                rnd_t21, rnd_t23, rnd_t27, rnd_t31, rnd_f14
+``c_rot_rsz_mid``                   RSZ 9..30, a region code in use               rnd_t22, rnd_t28..30, rnd_t32, rnd_f11, rnd_f13, rnd_f15, fir_main
+``c_rot_rsz_31``                    RSZ 31, a region code in use                  rnd_t33, rnd_f19
+``c_rot_rsz_32``                    RSZ 32 (every register rotates), code in use  rnd_t25, rnd_t26, rnd_f16..18
 ==================================  ============================================  ===============
 
-The ``c_isa_*`` and ``c_link_*`` points watch the word in D (``seq_valid_d``), the crossbar
+The ``c_isa_*``, ``c_link_*`` and ``c_rot_*`` points watch the word in D (``seq_valid_d``), the crossbar
 enables and the FU flags, so they count what the engine executed. The coefficient write path and
 the loader's abort paths are covered by the unit tests (``validate``, ``loader``,
 ``loader_abort``) rather than at the top.
@@ -566,8 +583,48 @@ ctrl            usp_ctrl                every edge of the timeline of section 9 
 rst_sync        usp_rst_sync            asynchronous assert, release after two edges
 ==============  ======================  ======================================================
 
-``make formal`` proves 23 control properties of ``usp_axi_rd``, ``usp_axi_wr``, ``usp_ctrl``,
-``usp_seq`` and ``usp_loader`` with SymbiYosys (``formal/*.sby``) and runs each one's
-concurrent-SVA twin in Verilator (``tb/unit/formal_sva_<unit>/``). ``make mutants`` applies the
-30 deliberate one-line faults of ``tests/mutants/mutants.tsv`` to copies and runs each against
-the test named in the table.
+``make formal`` proves 28 control properties with SymbiYosys (``formal/*.sby``), each a full
+proof (a failed or undecided one fails the target), and runs their concurrent-SVA twins in
+Verilator: the unit twins in ``tb/unit/formal_sva_<unit>/``, the latency twin in every
+top-level Verilator run (``make top-tests``).
+
+==============  ================================  ==================  ==============================
+proof           properties                        engine              concurrent-SVA twin
+==============  ================================  ==================  ==============================
+axi_rd          P1..P5 AR hold, one burst,        abc pdr             ``formal_sva_axi_rd``
+                ARLEN, 4 KB, RREADY while idle
+axi_wr          P1..P5 AW and W hold, WLAST, one  abc pdr             ``formal_sva_axi_wr``
+                burst, WSTRB
+ctrl            C1..C5 tick accept, result        abc pdr             ``formal_sva_ctrl``
+                pulse, fill bank, state codes,
+                no start while busy
+seq             S1..S3 IR zero, END valid, valid  abc pdr             ``formal_sva_seq``
+                while busy
+seq_stack       S4 loop stack room, programs of   smtbmc yices,       ``formal_sva_seq``
+                up to 24 instructions (cover      k-induction with
+                task seq_stack_cover)             lemmas
+loader          L1..L5 done/fail, writes while    abc pdr             ``formal_sva_loader``
+                loading, one request, hold, 4 KB
+latency,        F1 result_valid exactly at T+L    smtbmc bitwuzla,    ``usp_latency_chk``
+latency_body,   and only then; F2 RUN in T+1 ..   k-induction with    (``tb/top/tb_latency_sva.sv``)
+latency_b16,    T+L-1 (no tick accepted); F3 a    lemmas              bound to usp_ctrl with the
+latency_b32     tick there sets                                       case's L, in every top-level
+                ``status_overrun`` and nothing                        Verilator run
+                else does; F4 ARMED at T+L
+                (cover task latency_cover)
+==============  ================================  ==================  ==============================
+
+The latency proof runs the real ``usp_ctrl`` and ``usp_seq`` over an instruction memory that
+holds a symbolic program the loader accepts: N instructions, N any of 1..512, END at N-1, no
+loop or one LOOP at any address, so L = N + (count - 1) x body + 8. ``latency`` takes any count
+1..1,024 with bodies of 3..7 instructions, ``latency_body`` counts 1..8 with bodies of 3..509,
+``latency_b16`` and ``latency_b32`` any count with a body of 16 or 32 (the loops of the FIR and
+DCT programs); the words at N and above are free. The loader, both AXI masters and the datapath flags are free inputs
+of the controller, so every slave behaviour (ready, latency, response, RLAST, stray beats) is
+included; reset, ``enable`` and ``frame_tick`` are free too. Nested loops, and counts or bodies
+outside these ranges, are left to simulation. Faults planted on copies (result one cycle late,
+one extra loop iteration, overrun set by an accepted tick) fail the proof; the first and the
+third also fail the twin, in ``dct_main`` and ``dct_ticks``.
+
+``make mutants`` applies the 30 deliberate one-line faults of ``tests/mutants/mutants.tsv`` to
+copies and runs each against the test named in the table.

@@ -1138,6 +1138,7 @@ module tb_top;
 `ifdef USP_TB_SVA
     u_dut.u_top_inv_chk.prog_count = prog_count;
     u_dut.u_top_inv_chk.exp_latency = case_latency;
+    u_dut.u_ctrl.u_latency_chk.exp_latency = case_latency;
     // stray R beats are sent on purpose (also the rest of a burst after an early RLAST)
     u_dut.u_axi_chk.stray_ok = (test_name == "stray_beat" || test_name == "dct_rd_err");
     // stores meet a drain still open in the late-drain tests

@@ -9,7 +9,8 @@ TOP_CASES    := $(shell sed -e 's/\#.*//' $(TOP_LIST) 2>/dev/null | awk 'NF{prin
 TOP_TB_FILES := tb/top/usp_axi_mem.sv tb/top/usp_sensor.sv tb/top/usp_tick_gen.sv \
                 tb/top/usp_scoreboard.sv tb/top/usp_interval_mon.sv tb/top/tb_top.sv
 TOP_SVA_CHECKERS := tb/checkers/usp_axi_chk.sv tb/checkers/usp_rot_chk.sv
-TOP_SVA_DEPS := tb/top/tb_top_sva.sv tb/top/tb_top_cover.sv $(TOP_SVA_CHECKERS)
+TOP_SVA_DEPS := tb/top/tb_top_sva.sv tb/top/tb_latency_sva.sv tb/top/tb_top_cover.sv \
+                $(TOP_SVA_CHECKERS)
 TOP_RTL_INC  := $(wildcard rtl/include/*.vh rtl/include/*/*.vh)
 TOP_ICARUS_TESTS := dct_main dct_budget dct_reset bad_reg drain_queue
 TOP_ICARUS_CMP := dct_main
