@@ -116,6 +116,7 @@ unit-validate: $(VECTORS)
 -include formal/formal.mk
 -include tests/mutants/mutants.mk
 -include tb/sdf/sdf.mk
+-include tb/sdf/coverage.mk
 
 # ------------------------------------------------------------------ elab
 elab:

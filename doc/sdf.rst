@@ -627,3 +627,36 @@ Bound checkers and proofs (SymbiYosys, each also as concurrent SVA in Verilator)
   when ``v >= THR_HI`` (``v <= THR_LO``), clear only when ``v < THR_HI - HYST``
   (``v > THR_LO + HYST``); a sticky bit rises only with its live flag.
 * Comb schedule: a pending request is acked within 8 cycles and never overwritten unserved.
+
+``make formal`` proves the first three groups without a depth bound; the comb schedule is a
+bound checker of the top bench only (``sdf_comb_chk``), with no proof. Each proof's concurrent-SVA
+twin runs in a Verilator bench with random stimulus (``tb/sdf/unit/formal_sva_<unit>/``):
+
+==========  ===========================================================  ===================
+proof       what is proved                                               engine
+==========  ===========================================================  ===================
+sdf_fifo    ``sdf_fifo`` with ``sdf_fifo_mem``: level = samples written  k-induction with
+            and not taken, <= 16; valid whenever one is held; a sample   lemmas (yices)
+            offered at 16 gives its channel's drop pulse and GAP on
+            that channel's next sample; hold until ready; a freely
+            chosen watched sample reaches the head intact after exactly
+            the samples written before it (none lost, duplicated,
+            passed)
+sdf_regs    ``sdf_regs`` against a register model of section 9: PREADY;  k-induction with
+            PRDATA, PSLVERR zero outside the access phase, PSLVERR       lemmas (yices)
+            exactly by 9.1, read data as in the setup cycle, 0 for a
+            write or an error; settings outputs, STATUS and STATUS2
+            (write one to clear) follow the model; no change on
+            PSLVERR; locks; a sticky bit rises only with its source;
+            ``sdf_irq`` and the sync event one edge behind
+sdf_cmp     ``sdf_cmp``: flags change only at a compared output (edge    pdr
+            ``c_k + 7``) or on a stop, 0 after a stop, and there follow
+            the table of 6.2; v is cut from the filter and free in
+            ``|v| <= 32,768``; settings held while running
+==========  ===========================================================  ===================
+
+``make mutants`` also runs the sigma-delta front end's ten one-line faults (``SC01`` .. ``SD05``
+in ``tests/mutants/mutants.tsv``, five control and five datapath, drawn from
+``tests/mutants/candidates.txt``); ``make coverage`` measures ``rtl/sdf/*.v`` from the unit
+and top tests (``tb/sdf/coverage.mk``, exclusions in ``tb/sdf/coverage_exclusions.txt``) against
+the same 90 % line and branch goal. The block has no cover points of its own.

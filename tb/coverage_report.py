@@ -108,7 +108,8 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--dat", required=True, help="merged coverage file")
     parser.add_argument("--exclusions", required=True)
-    parser.add_argument("--testplan", required=True)
+    parser.add_argument("--testplan", help="test plan whose cover points are checked; without "
+                        "it the report has line and branch points only")
     parser.add_argument("--rtl", nargs="+", required=True,
                         help="RTL source files to measure, as the simulator names them")
     parser.add_argument("--cover-module", default="usp_top_cover")
@@ -197,6 +198,12 @@ def main():
         with open(args.uncovered, "w", encoding="utf-8") as handle:
             handle.write("\n".join(sorted(uncovered)) + ("\n" if uncovered else ""))
         print(f"uncovered points: {len(uncovered)} (listed in {args.uncovered})")
+
+    if not args.testplan:
+        print("cover points: none (no test plan given)")
+        for message in errors:
+            print(f"coverage: FAIL: {message}")
+        return 1 if errors else 0
 
     # Cover points of the test plan against the cover properties in the data.
     covers = defaultdict(int)
