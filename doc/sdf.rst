@@ -649,8 +649,8 @@ sdf_regs    ``sdf_regs`` against a register model of section 9: PREADY;  k-induc
             (write one to clear) follow the model; no change on
             PSLVERR; locks; a sticky bit rises only with its source;
             ``sdf_irq`` and the sync event one edge behind
-sdf_cmp     ``sdf_cmp``: flags change only at a compared output (edge    pdr
-            ``c_k + 7``) or on a stop, 0 after a stop, and there follow
+sdf_cmp     ``sdf_cmp``: flags change only at a compared output (edge    k-induction with
+            ``c_k + 7``) or on a stop, 0 after a stop, and there follow  lemmas (yices)
             the table of 6.2; v is cut from the filter and free in
             ``|v| <= 32,768``; settings held while running
 ==========  ===========================================================  ===================

@@ -142,4 +142,28 @@ module sdf_cmp_props (
   assert property (@(posedge clk)
       !(past_valid && rst_n && prev_rst_n && prev_run && prev_compare) || (cmp_lo_q == prev_lo_next));
 
+  // ------------------------------------------------------------ lemmas (proved as well)
+  // The model's bit count is the comparator's (the restart flag reads as phase and count 0;
+  // its count saturates at Nc, the model's at Nc - 1), and each pipeline stage carries a
+  // compared output exactly when the model's does.
+  logic [4:0] rtl_phase;
+  logic [1:0] rtl_outs;
+  logic [1:0] ord_m1;
+  logic [PIPE-1:0] rtl_pipe;
+  assign rtl_phase = u_dut.cmp_restart_q ? 5'd0 : u_dut.cmp_phase_q;
+  assign rtl_outs = u_dut.cmp_restart_q ? 2'd0 : u_dut.cmp_outs_q;
+  assign ord_m1 = regs_ord - 2'd1;
+  assign rtl_pipe = {
+    u_dut.cmp_c_vld_q & u_dut.cmp_c_cmpd_q,
+    u_dut.cmp_tag_vld_q & u_dut.cmp_tag_last_q & u_dut.cmp_tag_cmpd_q
+  };
+
+  l_count :
+  assert property (@(posedge clk)
+      !(rst_n && regs_run) ||
+      ((m_phase_q == rtl_phase) && (rtl_outs <= regs_ord) &&
+       (m_outs_q == ((rtl_outs >= ord_m1) ? ord_m1 : rtl_outs))));
+  l_pipe :
+  assert property (@(posedge clk) !rst_n || (m_pipe_q == rtl_pipe));
+
 endmodule
