@@ -109,12 +109,13 @@ $(BUILD)/vectors/validate_%.txt: model/usp_image.py model/usp_isa.py rtl/include
 unit-validate: $(VECTORS)
 
 # top-tests: see tb/top/top.mk (random ones: tb/top/rand.mk); coverage: tb/coverage.mk;
-# formal: formal/formal.mk
+# formal: formal/formal.mk; sigma-delta front end unit tests: tb/sdf/unit/units.mk
 -include tb/top/top.mk
 -include tb/coverage.mk
 -include tb/top/rand.mk
 -include formal/formal.mk
 -include tests/mutants/mutants.mk
+-include tb/sdf/unit/units.mk
 -include tb/sdf/sdf.mk
 -include tb/sdf/coverage.mk
 
@@ -155,11 +156,22 @@ sta-pre:
 	@echo "sta-pre: PASS"
 
 # ------------------------------------------------------------------ pnr (release only, not in CI)
+PNR_CORES ?= $(JOBS)
+PNR_RUN   := $(BUILD)/pnr
+.PHONY: pnr pnr-report
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
-	@mkdir -p $(BUILD)/pnr
-	$(MAKE) -C $(BUILD)/pnr -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/flow/config.mk \
-	    REPO_ROOT=$(CURDIR) NUM_CORES=$(JOBS) WORK_HOME=$(CURDIR)/$(BUILD)/pnr
+	@mkdir -p $(PNR_RUN)
+	$(MAKE) -C $(PNR_RUN) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/flow/config.mk \
+	    REPO_ROOT=$(CURDIR) NUM_CORES=$(PNR_CORES) WORK_HOME=$(CURDIR)/$(PNR_RUN)
+	$(PYTHON) flow/report_pnr.py $(PNR_RUN)
+
+# Figures and sign-off checks of an existing run only.
+pnr-report:
+	$(PYTHON) flow/report_pnr.py $(PNR_RUN)
+
+# gl-test, gl-xreset: see tb/gl/gl.mk
+include tb/gl/gl.mk
 
 # ------------------------------------------------------------------ sdf synthesis and timing
 # sdf-synth: the stock flow's synthesis of sdf_top (two cores) and its cell count;
