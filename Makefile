@@ -117,6 +117,7 @@ unit-validate: $(VECTORS)
 -include tests/mutants/mutants.mk
 -include tb/sdf/unit/units.mk
 -include tb/sdf/sdf.mk
+-include tb/sdf/coverage.mk
 
 # ------------------------------------------------------------------ elab
 elab:
