@@ -24,6 +24,10 @@ UNIT_TESTS   := rst_sync mem rf rot xbar mac alu alu_mut seq banks axi_rd axi_rd
 UNIT_SEEDS   := 1 2
 TOP_TESTS    := $(shell cat tb/top/tests.txt 2>/dev/null | sed -e 's/\#.*//' | awk 'NF{print $$1}')
 MASKS        := trimmed full
+# Companion blocks after the sigma-delta front end, each in rtl/<blk>/ with its own fragments:
+# tb/<blk>/build.mk (lint, elab, synthesis), tb/<blk>/<blk>.mk (tests), tb/<blk>/coverage.mk
+# and formal/<blk>.mk (proofs, included by formal/formal.mk).
+COMPANIONS   := bea lsc env
 
 RTL_SRC      := $(wildcard rtl/*.v)
 TB_SRC       := $(shell find tb -name '*.sv' -o -name '*.svh' 2>/dev/null)
@@ -44,7 +48,9 @@ setup:
 VL_LINT_WAIVERS    := -Wno-UNUSEDPARAM
 SLANG_LINT_WAIVERS := -Wno-unused-parameter
 SDF_SRC   := $(wildcard rtl/sdf/*.v rtl/sdf/include/*.vh)
-FMT_FILES := $(RTL_SRC) $(wildcard rtl/include/*.vh rtl/include/*/*.vh) $(TB_SRC) $(SDF_SRC)
+COMPANION_SRC := $(foreach b,$(COMPANIONS),$(wildcard rtl/$(b)/*.v rtl/$(b)/include/*.vh))
+FMT_FILES := $(RTL_SRC) $(wildcard rtl/include/*.vh rtl/include/*/*.vh) $(TB_SRC) $(SDF_SRC) \
+             $(COMPANION_SRC)
 lint:
 	@for m in $(MASKS); do \
 	  echo "== verilator --lint-only -Wall ($$m)"; \
@@ -118,6 +124,7 @@ unit-validate: $(VECTORS)
 -include tb/sdf/unit/units.mk
 -include tb/sdf/sdf.mk
 -include tb/sdf/coverage.mk
+-include $(foreach b,$(COMPANIONS),tb/$(b)/build.mk tb/$(b)/$(b).mk tb/$(b)/coverage.mk)
 
 # ------------------------------------------------------------------ elab
 elab:

@@ -11,6 +11,8 @@ FORMAL_PROOFS := axi_rd axi_wr ctrl seq seq_stack seq_stack_cover loader \
 FORMAL_SVA    := axi_rd axi_wr ctrl seq loader
 # the sigma-delta front end's proofs and twins
 -include formal/sdf.mk
+# the companion blocks' proofs and twins
+-include $(foreach b,$(COMPANIONS),formal/$(b).mk)
 
 .PHONY: formal formal-proofs formal-sva $(addprefix formal-,$(FORMAL_PROOFS)) \
         $(addprefix unit-formal_sva_,$(FORMAL_SVA))

@@ -49,8 +49,8 @@ run_one() {
   elif [ $rc -ne 0 ] && grep -q 'FAIL (rc=' "$log" &&
        grep -Eq '%Fatal|Assertion failed|%Error: .*\.sv:' "$log"; then
     res KILLED "$(grep -Em1 '%Fatal|Assertion failed|%Error: .*\.sv:' "$log" | cut -c1-160)"
-  # an sdf top test: its bench ($fatal, watchdog, assertions) or the scoreboard's verdict
-  elif [ $rc -ne 0 ] && grep -q '^top sdf .*: FAIL$' "$log" &&
+  # a companion block's top test: its bench ($fatal, watchdog, assertions) or the scoreboard
+  elif [ $rc -ne 0 ] && grep -Eq '^top [a-z]+ .*: FAIL$' "$log" &&
        grep -Eq 'TEST FAILED|%Fatal|Assertion failed|%Error: .*\.sv:' "$log"; then
     res KILLED "$(grep -Em1 'TEST FAILED|%Fatal|Assertion failed|%Error: .*\.sv:' "$log" | cut -c1-160)"
   else res ERROR "test did not run to a verdict (rc=$rc)"
@@ -67,15 +67,17 @@ printf '%s\n' "${ids[@]}" | xargs -P "$JOBS" -I{} bash -c 'run_one "$1"' _ {}
 # Verdict: every killed row killed, every equivalent row proved, at most two waivers with reasons.
 fail=0
 n_waived=$(rows | awk -F'\t' '$8 == "waived"' | wc -l)
-# per block: the engine (rtl/*.v) 15 of each class, the sigma-delta front end (rtl/sdf/) 5
-for block in engine:15 sdf:5; do
-  name=${block%:*}; want=${block#*:}
-  n_ctl=$(rows | awk -F'\t' -v b="$name" '(($2 ~ /^rtl\/sdf\//) == (b == "sdf")) && $4 == "control"' | wc -l)
-  n_dp=$(rows | awk -F'\t' -v b="$name" '(($2 ~ /^rtl\/sdf\//) == (b == "sdf")) && $4 == "datapath"' | wc -l)
-  if [ "$n_ctl" -ne "$want" ] || [ "$n_dp" -ne "$want" ]; then
-    echo "FAIL: $name rows: $n_ctl control and $n_dp datapath, $want of each expected"; fail=1
+# per block (tests/mutants/blocks.txt): its control and datapath row counts
+while IFS=$'\t' read -r name folder want_ctl want_dp; do
+  n_ctl=$(rows | awk -F'\t' -v d="$folder" '{f = $2; sub(/\/[^\/]*$/, "", f)} f == d && $4 == "control"' | wc -l)
+  n_dp=$(rows | awk -F'\t' -v d="$folder" '{f = $2; sub(/\/[^\/]*$/, "", f)} f == d && $4 == "datapath"' | wc -l)
+  if [ "$n_ctl" -ne "$want_ctl" ] || [ "$n_dp" -ne "$want_dp" ]; then
+    echo "FAIL: $name rows: $n_ctl control and $n_dp datapath, $want_ctl and $want_dp expected"; fail=1
   fi
-done
+done < <(grep -v '^#' "$ROOT/tests/mutants/blocks.txt" | awk 'NF')
+n_rows=$(rows | wc -l)
+n_blocks=$(grep -v '^#' "$ROOT/tests/mutants/blocks.txt" | awk 'NF {n += $3 + $4} END {print n + 0}')
+[ "$n_rows" -eq "$n_blocks" ] || { echo "FAIL: $n_rows rows, blocks.txt names $n_blocks"; fail=1; }
 [ "$n_waived" -le 2 ] || { echo "FAIL: $n_waived waived rows, at most 2 allowed"; fail=1; }
 rows | awk -F'\t' '$8 == "waived" && $9 == "" {exit 1}' || { echo "FAIL: waiver without reason"; fail=1; }
 declare -A count
