@@ -1,0 +1,11 @@
+// Lockstep comparator file list, dependency order. Paths are relative to the repository root.
++incdir+rtl/lsc/include
+rtl/lsc/lsc_rst_sync.v
+rtl/lsc/lsc_delay.v
+rtl/lsc/lsc_tree_xor.v
+rtl/lsc/lsc_tree_eq.v
+rtl/lsc/lsc_cmp.v
+rtl/lsc/lsc_err.v
+rtl/lsc/lsc_selftest.v
+rtl/lsc/lsc_regs.v
+rtl/lsc/lsc_top.v
