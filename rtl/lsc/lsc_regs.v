@@ -98,7 +98,10 @@ module lsc_regs #(
   // ---------------------------------------------------------------- read and write words
   wire [ REGS_BITS_W-1:0] regs_bits_all;
   wire [     REGS_DW-1:0] regs_bit_word;
+  // verilator lint_off UNUSEDSIGNAL
+  // fields of groups >= G are not stored
   wire [     REGS_DW-1:0] regs_bit_new;
+  // verilator lint_on UNUSEDSIGNAL
   wire [     REGS_DW-1:0] regs_ctrl_w;
   wire [     REGS_DW-1:0] regs_gmask_w;
   wire [     REGS_DW-1:0] regs_st_ctrl_w;
