@@ -474,8 +474,8 @@ regs_st_bit         8G     ST_BIT fields
 ::
 
    rst_n --> lsc_rst_sync --pair_rst_n--+--------------------------> u_main.rst_n
-                                        +--> lsc_delay (DELAY, W=1) -> u_shadow.rst_n
-                                                                  \--> lsc_cmp_en
+                                        +--> DELAY flops (ones) --pair_shadow_rst_n--> u_shadow.rst_n
+                                                  pair_in_step_q (set one edge later) --> lsc_cmp_en
    enable, frame_tick, cfg_*  ------+------------------------------> u_main (usp_top)
    AXI responses to the main -------+                                 | AXI pins, results,
                                     +--> lsc_delay (DELAY, 184) --> u_shadow (usp_top)
@@ -488,17 +488,20 @@ Parameter ``DELAY`` (0..4, default 2) goes to every delay line and to ``lsc_top`
 are the trimmed build (file list ``rtl/usp_trimmed.f``); their RTL is unchanged.
 
 * **Reset.** ``pair_rst_n`` is ``rst_n`` through ``lsc_rst_sync``. The main engine takes it
-  directly; the shadow takes it through a one-bit ``lsc_delay`` reset to 0 by ``pair_rst_n``
-  (``pair_shadow_rst_n``). Both assert at once (asynchronously); the shadow's release comes
-  exactly ``DELAY`` edges after the main's, and each engine's own two-flop synchronizer then
-  releases it a fixed two edges later, so the shadow leaves reset ``DELAY`` cycles after the
-  main. ``lsc_top`` takes ``rst_n`` (its own synchronizer).
+  directly; the shadow takes ``pair_shadow_rst_n``, the output of ``DELAY`` flops that
+  ``pair_rst_n`` clears asynchronously and that fill with ones (a one-bit ``lsc_delay`` of
+  ``DELAY - 1`` stages and a last flop used only as the shadow's reset; a wire for DELAY = 0).
+  Both assert at once; the shadow's release comes exactly ``DELAY`` edges after the main's, and
+  each engine's own two-flop synchronizer then releases it a fixed two edges later, so the
+  shadow leaves reset ``DELAY`` cycles after the main. ``lsc_top`` takes ``rst_n`` (its own
+  synchronizer).
 * **Shadow inputs.** ``enable``, ``frame_tick``, the five ``cfg_*`` pins and every AXI input of
   the main (``arready``, ``r*``, ``awready``, ``wready``, ``b*``) pass a 184-bit ``lsc_delay``
   (reset 0) to the shadow. The shadow thus sees at cycle *t + DELAY* what the main saw at *t*,
   including the slave's responses to the main's own requests.
-* **Compare enable.** ``lsc_cmp_en = pair_shadow_rst_n``: comparison is possible once the
-  shadow's reset is released (and needs CTRL.EN over APB). Both engines drive all outputs to 0
+* **Compare enable.** ``lsc_cmp_en = pair_in_step_q``, a flop cleared by
+  ``pair_shadow_rst_n`` that sets at the first edge after its release: comparison is possible
+  once the engines are in step (and needs CTRL.EN over APB). Both engines drive all outputs to 0
   in reset, so every sample from then on compares equal on a fault-free pair.
 * **APB and outputs.** The pair's pins are the main engine's pins of the engine specification,
   section 3 (same names), plus ``lsc_top``'s APB pins, ``lsc_err_p``, ``lsc_err_n``,
