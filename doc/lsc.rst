@@ -156,7 +156,7 @@ at *s*. It is compared with the main vector sampled at edge ``m = s - DELAY``, w
 edge                  event for the shadow sample of edge *s*
 ====================  =========================================================================
 s                     tree flops ``txor_mis_q[g]``, ``teq_eq_q[g]`` of every group; the
-                      active flags of both rails (``err_act_a_q``, ``err_act_b_q``)
+                      active flags of both rails (``err_act_q``, ``err_act_b_q``)
 s + 1                 ``lsc_err_p`` / ``lsc_err_n`` (section 6), ``lsc_fatal``;
                       mismatch pulse ``err_mis_q`` with its groups and count; fault pulse
 s + 2                 STATUS.MISMATCH / FAULT, GSTICKY, FIRST_GRP, FIRST_CYC;
@@ -186,7 +186,7 @@ saturates at ``2^32 - 1``.
 ================================
 
 For the sample of edge *s* (flops of section 5, read in the cycle after *s*), with
-``en_a[g] = err_act_a_q & regs_gmask[g]`` and ``en_b[g] = err_act_b_q & ~regs_gmask_n[g]``:
+``en_a[g] = err_act_q & regs_gmask[g]`` and ``en_b[g] = err_act_b_q & ~regs_gmask_n[g]``:
 
 * rail A: ``hit_a[g] = en_a[g] & mis_a[g]``, ``any_a = OR_g hit_a[g]``;
 * rail B: ``ok_b[g] = ~en_b[g] | eq_b[g]``, ``all_ok_b = AND_g ok_b[g]``;
@@ -213,8 +213,9 @@ disagreement of the trees in an enabled group does so too, since each rail follo
 
 **Faults.** A *comparator fault* in the sample of edge *s* is any of:
 
-* ``cmp_dis[g] = (txor_mis_q[g] == teq_eq_q[g])`` for any group, enabled or not, outside the
-  two self-test evaluation cycles;
+* tree disagreement ``err_dis_any = OR_g cmp_dis[g]``, ``cmp_dis[g] = (txor_mis_q[g] ==
+  teq_eq_q[g])``, over all groups, enabled or not, outside the two self-test evaluation
+  cycles;
 * rail disagreement: ``any_a == all_ok_b``;
 * configuration copies disagree: ``regs_en == regs_en_n`` or ``regs_gmask[g] ==
   regs_gmask_n[g]`` for any *g* < G;
@@ -246,16 +247,21 @@ operand bit (pin, delay flop, fan-out)      mismatch (both trees see the differe
                                             stuck 0: self-test FAIL of the group
 tree A per-bit XOR, OR-tree node,           towards "mismatch": disagreement, FAULT at once;
 tree B per-bit XNOR, AND-tree node          towards "match": at the next real mismatch on that
-                                            bit (disagreement, code violation, FAULT, the other
-                                            tree reports the mismatch) and by a self-test with
-                                            ST_BIT on that bit
+                                            bit (disagreement and FAULT, a code violation if
+                                            the group is enabled, the other tree reports the
+                                            mismatch) and by a self-test with ST_BIT on that bit
 group flops ``txor_mis_q``, ``teq_eq_q``    as the tree nodes; a flip gives a one-sample FAULT
-``cmp_dis[g]``, the fault OR                stuck 1: FAULT; stuck 0: self-test FAIL of the group
-rail A / rail B gates, ``en_a``, ``en_b``,  stuck towards error: rail or output-pair
-``err_act_a_q``, ``err_act_b_q``,           disagreement, FAULT, code violation; towards "no
-``err_p_q``, ``err_n_q``                    error": code violation and FAULT at the next mismatch
+``cmp_dis[g]``, ``err_dis_any``             stuck 1: FAULT; stuck 0: self-test FAIL (of the group;
+                                            of every group for ``err_dis_any``)
+rail A / rail B gates, ``en_a``, ``en_b``,  whenever the line carries a result that matters (a
+``err_act_q``, ``err_act_b_q``,             mismatch in that group for the enables and rail
+``err_p_q``, ``err_n_q``                    gates, every sample for the output flops): rail or
+                                            output-pair disagreement, FAULT, code violation
 CTRL.EN, GMASK and their complement copies  copy disagreement: FAULT
 self-test sequence flops                    self-test FAIL or no ST_DONE (software time-out)
+ST_BIT flops, chosen-bit decoder            chosen bit not flipped: self-test FAIL; a second bit
+                                            flipped in the group: not detected and harmless
+                                            (the group's mismatch is still seen)
 ==========================================  ======================================================
 
 Not self-checked: ``lsc_fatal`` is a single line (its flop stuck at 0 hides the latch; the pair
@@ -276,15 +282,15 @@ w + 1      inject A: ``st_flip_a`` has bit ``start(g) + ST_BIT[g]`` of every gro
            cycle; tree A's operand bit is flipped, tree B's is not
 w + 2      tree flops hold the injected A results; evaluation A: rails take tree B (section 6),
            tree disagreement is not a fault; inject B: ``st_flip_b`` set for one cycle
-w + 3      ``st_pass_a_q[g]`` takes ``txor_mis_q[g] & cmp_dis[g]`` of evaluation A; evaluation B:
-           rails take tree A, tree disagreement is not a fault
-w + 4      ``st_fail_q[g]`` takes ``~(st_pass_a_q[g] & ~teq_eq_q[g] & cmp_dis[g])`` of
-           evaluation B (ST_RESULT); ``st_done_q`` pulse; ``st_busy_q`` falls
+w + 3      ``st_pass_a_q[g]`` takes ``txor_mis_q[g] & cmp_dis[g] & err_dis_any`` of evaluation A;
+           evaluation B: rails take tree A, tree disagreement is not a fault
+w + 4      ``st_fail_q[g]`` takes ``~(st_pass_a_q[g] & ~teq_eq_q[g] & cmp_dis[g] &
+           err_dis_any)`` of evaluation B (ST_RESULT); ``st_done_q`` pulse; ``st_busy_q`` falls
 w + 5      STATUS.ST_DONE, and STATUS.ST_FAIL if any FAIL bit is set (``LSC_ST_LAT = 5``)
 =========  ====================================================================================
 
 A group passes when each tree reported the injected mismatch and the cross-check saw the
-disagreement. The injections never reach the rails, the fault checks, STATUS.MISMATCH or
+disagreement, both per group and in the OR that feeds the fault check. The injections never reach the rails, the fault checks, STATUS.MISMATCH or
 ``lsc_fatal``. A real mismatch during the self-test is reported as always, by the tree not under
 test in the two evaluation cycles and by both otherwise. If it lies in a group during that
 group's evaluation, the group may also read FAIL (a real difference on the chosen bit cancels
@@ -328,7 +334,7 @@ addr     register    access  fields                                             
 0x024    FIRST_GRP   RO      G-1:0 groups of the first mismatch (valid with MISMATCH)    0
 0x028    FIRST_CYC   RO      31:0 count (section 5) of that sample                       0
 0x02C    CYCLE       RO      31:0 live ``err_cnt_q``                                     0
-0x030    STATE       RO      0 FATAL; 1 ACTIVE (``err_act_a_q``); 2 ST_BUSY;             0x10
+0x030    STATE       RO      0 FATAL; 1 ACTIVE (``err_act_q``); 2 ST_BUSY;               0x10
                              3 ERR_P; 4 ERR_N (the pins)
 0x040    ST_BITj     RW      j = 0..7 at 0x040 + 4j; bits 8k+7:8k: bit offset in group   0
                              4j+k; fields of groups >= G read 0, ignore writes
@@ -421,6 +427,7 @@ err_grp_q       out  G      with ``err_mis_q``: its groups (``hit_a | ~ok_b``)
 err_cyc_q       out  32     with ``err_mis_q``: its count
 err_fault_q     out  1      one cycle: a comparator fault (section 6)
 err_cnt_q       out  32     live count of active samples (register CYCLE)
+err_dis_any     out  1      combinational: OR of ``cmp_dis`` (the fault check's own net)
 ==============  ===  =====  =================================================================
 
 9.5 ``lsc_selftest #(W, G, GROUP_END)``
@@ -434,6 +441,7 @@ regs_st_bit     in   8G     ST_BIT fields, group g at ``8g +: 8``
 cmp_mis_a_q     in   G
 cmp_eq_b_q      in   G
 cmp_dis         in   G
+err_dis_any     in   1
 st_flip_a       out  W      combinational: inject-A flop AND the decoded chosen bits
 st_flip_b       out  W      combinational: inject-B flop AND the decoded chosen bits
 st_eval_a_q     out  1      high in the cycle after edge w + 2

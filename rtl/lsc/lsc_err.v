@@ -24,7 +24,8 @@ module lsc_err #(
     output reg  [G-1:0] err_grp_q,
     output reg  [ 31:0] err_cyc_q,
     output reg          err_fault_q,
-    output reg  [ 31:0] err_cnt_q
+    output reg  [ 31:0] err_cnt_q,
+    output wire         err_dis_any
 );
   // verilator lint_off UNUSEDPARAM
   // shared definitions: each unit uses only a subset
@@ -69,7 +70,9 @@ module lsc_err #(
 
   // Comparator faults: trees disagree (expected while the self-test evaluates), rails
   // disagree, a setting and its complement copy agree, the output pair is not a code word.
-  assign err_tree_fault = (|cmp_dis) && !(st_eval_a_q || st_eval_b_q);
+  // the self-test checks this OR too: it must see the injected disagreement
+  assign err_dis_any = |cmp_dis;
+  assign err_tree_fault = err_dis_any && !(st_eval_a_q || st_eval_b_q);
   assign err_rail_fault = (err_any_a == err_all_ok_b);
   assign err_cfg_fault = (regs_en == regs_en_n) || (|(regs_gmask ~^ regs_gmask_n));
   assign err_out_fault = (err_p_q == err_n_q);

@@ -14,6 +14,7 @@ module lsc_selftest #(
     input  wire [  G-1:0] cmp_mis_a_q,
     input  wire [  G-1:0] cmp_eq_b_q,
     input  wire [  G-1:0] cmp_dis,
+    input  wire           err_dis_any,
     output wire [  W-1:0] st_flip_a,
     output wire [  W-1:0] st_flip_b,
     output wire           st_eval_a_q,
@@ -65,10 +66,10 @@ module lsc_selftest #(
       st_seq_q  <= {st_seq_q[LSC_SEQ_W-2:0], regs_st_start};
       st_busy_q <= regs_st_start || st_seq_q[LSC_SEQ_INJ_A] || st_seq_q[LSC_SEQ_INJ_B];
       if (st_eval_a_q) begin
-        st_pass_a_q <= cmp_mis_a_q & cmp_dis;
+        st_pass_a_q <= cmp_mis_a_q & cmp_dis & {G{err_dis_any}};
       end
       if (st_eval_b_q) begin
-        st_fail_q <= ~(st_pass_a_q & ~cmp_eq_b_q & cmp_dis);
+        st_fail_q <= ~(st_pass_a_q & ~cmp_eq_b_q & cmp_dis &{G{err_dis_any}});
       end
     end
   end

@@ -49,6 +49,7 @@ module lsc_top #(
   wire [   31:0] err_cyc_q;
   wire           err_fault_q;
   wire [   31:0] err_cnt_q;
+  wire           err_dis_any;
   wire [  W-1:0] st_flip_a;
   wire [  W-1:0] st_flip_b;
   wire           st_eval_a_q;
@@ -122,7 +123,8 @@ module lsc_top #(
       .err_grp_q   (err_grp_q),
       .err_cyc_q   (err_cyc_q),
       .err_fault_q (err_fault_q),
-      .err_cnt_q   (err_cnt_q)
+      .err_cnt_q   (err_cnt_q),
+      .err_dis_any (err_dis_any)
   );
 
   lsc_selftest #(
@@ -137,6 +139,7 @@ module lsc_top #(
       .cmp_mis_a_q  (cmp_mis_a_q),
       .cmp_eq_b_q   (cmp_eq_b_q),
       .cmp_dis      (cmp_dis),
+      .err_dis_any  (err_dis_any),
       .st_flip_a    (st_flip_a),
       .st_flip_b    (st_flip_b),
       .st_eval_a_q  (st_eval_a_q),
