@@ -219,8 +219,9 @@ disagreement of the trees in an enabled group does so too, since each rail follo
 * rail disagreement: ``any_a == all_ok_b``;
 * configuration copies disagree: ``regs_en == regs_en_n`` or ``regs_gmask[g] ==
   regs_gmask_n[g]`` for any *g* < G;
-* output pair disagreement: ``lsc_err_p == lsc_err_n`` in the cycle after *s* (reaches the
-  fault pulse one edge later than the others).
+* output pair disagreement: ``lsc_err_p == lsc_err_n`` in the cycle after *s*, or the
+  mismatch pulse disagrees with the pair, ``err_mis_q != (lsc_err_p | ~lsc_err_n)`` (both
+  reach the fault pulse one edge later than the others).
 
 A *mismatch* is ``any_a | ~all_ok_b`` (either rail). ``lsc_fatal`` sets at *s + 1* on a
 mismatch or a comparator fault and only reset clears it. ``err_mis_q`` (mismatch pulse),
@@ -265,8 +266,11 @@ ST_BIT flops, chosen-bit decoder            chosen bit not flipped: self-test FA
 ==========================================  ======================================================
 
 Not self-checked: ``lsc_fatal`` is a single line (its flop stuck at 0 hides the latch; the pair
-and STATUS still report), and the diagnostic registers (counter, FIRST_*, GSTICKY, STATUS) are
-single copies.
+and STATUS still report); the diagnostic registers (counter, FIRST_*, GSTICKY, STATUS) are
+single copies; the gates of the fault check after ``err_dis_any`` (the suppression in the
+evaluation cycles, the OR of the fault terms, ``err_fault_q``) stuck at "no fault" are latent:
+they hide only a second fault, which still shows on the error pair when it concerns an enabled
+group.
 
 7. Self-test
 ============

@@ -52,6 +52,7 @@ module lsc_err #(
   wire         err_rail_fault;
   wire         err_cfg_fault;
   wire         err_out_fault;
+  wire         err_stat_fault;
   wire         err_fault_now;
 
   assign err_en_a = {G{err_act_q}} & regs_gmask;
@@ -69,14 +70,17 @@ module lsc_err #(
   assign err_mis_now = err_any_a || !err_all_ok_b;
 
   // Comparator faults: trees disagree (expected while the self-test evaluates), rails
-  // disagree, a setting and its complement copy agree, the output pair is not a code word.
+  // disagree, a setting and its complement copy agree, the output pair is not a code word or
+  // disagrees with the mismatch pulse that feeds the fatal latch and the status.
   // the self-test checks this OR too: it must see the injected disagreement
   assign err_dis_any = |cmp_dis;
   assign err_tree_fault = err_dis_any && !(st_eval_a_q || st_eval_b_q);
   assign err_rail_fault = (err_any_a == err_all_ok_b);
   assign err_cfg_fault = (regs_en == regs_en_n) || (|(regs_gmask ~^ regs_gmask_n));
   assign err_out_fault = (err_p_q == err_n_q);
-  assign err_fault_now = err_tree_fault || err_rail_fault || err_cfg_fault || err_out_fault;
+  assign err_stat_fault = (err_mis_q != (err_p_q || !err_n_q));
+  assign err_fault_now = err_tree_fault || err_rail_fault || err_cfg_fault || err_out_fault
+      || err_stat_fault;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
