@@ -41,7 +41,7 @@ under test, so real mismatches are still reported and the injections raise no er
                           +------------------------------------------------------------+
                           | lsc_cmp  (per group g)                                     |
                           |   lsc_tree_xor: OR(main ^ shadow ^ flip_a)  -> mis_a_q[g]  |
-                          |   lsc_tree_eq : AND(~main == ~shadow ^ flip_b) -> eq_b_q[g]|
+                          |   lsc_tree_eq : AND(~main == ~(shadow^flip_b)) -> eq_b_q[g]|
                           |   cross-check : dis[g] = (mis_a_q[g] == eq_b_q[g])         |
                           +------------------------------------------------------------+
                                | mis_a_q, eq_b_q, dis          ^ flips, eval flags
@@ -524,6 +524,10 @@ are the trimmed build (file list ``rtl/usp_trimmed.f``); their RTL is unchanged.
   program wrote in the frame being drained (engine specification, section 4.7). The pair
   compares every bit in every cycle, with no valid qualification; a program that drains a word
   it did not write shows as a W-group mismatch, which is a real difference on the bus.
+* **Held outputs.** The engine's bus registers hold their value between transfers (W data
+  between bursts, for example). A divergent value in such a register mismatches in every sample
+  until it is next loaded, so after a fault the error pair may show errors for many cycles; the
+  detection latency of section 5 refers to the first differing sample.
 
 10.2 Group map
 --------------
@@ -566,6 +570,20 @@ single-bit flip in either engine detected.
 12. Implementation figures
 ==========================
 
-Filled in from ``make elab`` (Yosys generic cells), ``make lsc-synth`` (the stock flow's
-synthesis of ``lsc_top`` at the pair's ``W``, ``G``, ``DELAY``) and ``make lsc-sta`` (OpenSTA,
-slow corner, data pins, before placement) once the RTL exists.
+As measured on the RTL of this revision; no thresholds.
+
+==========================================  =====================================================
+target                                      figure
+==========================================  =====================================================
+``make elab`` (``elab-lsc``), Yosys         ``lsc_top`` 3,260 cells (the trees 543 each);
+generic cells, design totals                ``lsc_usp_pair`` 43,175 cells (SRAM macros as black
+                                            boxes)
+``make lsc-synth``, stock flow synthesis    2,947 cells (147 buffers, 636 flops), 56,945 um2;
+of ``lsc_top`` (W 181, G 7, DELAY 2)        the trees stay modules of their own (431 and 440
+                                            cells: different structures)
+``make lsc-sta``, slow corner, data pins,   worst setup slack +6.37 ns (APB address to an
+before placement, 12.5 ns, 30 % I/O delay   ST_BIT flop); no path needs a further stage
+==========================================  =====================================================
+
+A register stage in the compare path would add one edge to ``LSC_DET_LAT``; none is needed at
+this width.

@@ -1,7 +1,8 @@
 # Lockstep comparator build fragment (included by the Makefile): lint and elaboration checks of
 # lsc_top and of the engine pair lsc_usp_pair, hooked into lint and elab; lsc-synth, the stock
-# flow's synthesis of lsc_top at the pair's width and groups (two cores), and lsc-sta, OpenSTA on
-# that netlist at the slow corner, data pins only (before placement).
+# flow's synthesis of lsc_top at the pair's width and groups (two cores; the two trees stay
+# modules of their own, and the counts are the design totals), and lsc-sta, OpenSTA on that
+# netlist at the slow corner, data pins only (before placement).
 .PHONY: lint-lsc elab-lsc lsc-synth lsc-sta
 lint: lint-lsc
 elab: elab-lsc
@@ -46,8 +47,10 @@ lsc-synth:
 	$(MAKE) -C $(LSC_SYNTH) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/flow/lsc/config.mk \
 	    REPO_ROOT=$(CURDIR) NUM_CORES=2 WORK_HOME=$(CURDIR)/$(LSC_SYNTH) synth
 	@cells=$$(awk '/^ +[0-9]+ +[^ ]+ +cells$$/ {print $$1}' $(LSC_STAT) | tail -1); \
-	  bufs=$$(awk '/^ +[0-9]+ +[^ ]+ +sg13g2_buf_/ {n += $$1} END {print n + 0}' $(LSC_STAT)); \
-	  flops=$$(awk '/^ +[0-9]+ +[^ ]+ +sg13g2_s?dfr/ {n += $$1} END {print n + 0}' $(LSC_STAT)); \
+	  bufs=$$(awk '/=== design hierarchy ===/ {n = 0} \
+	      /^ +[0-9]+ +[^ ]+ +sg13g2_buf_/ {n += $$1} END {print n + 0}' $(LSC_STAT)); \
+	  flops=$$(awk '/=== design hierarchy ===/ {n = 0} \
+	      /^ +[0-9]+ +[^ ]+ +sg13g2_s?dfr/ {n += $$1} END {print n + 0}' $(LSC_STAT)); \
 	  area=$$(awk '/Chip area/ {print $$NF}' $(LSC_STAT) | tail -1); \
 	  test -n "$$cells" -a -n "$$area" \
 	    || { echo "lsc-synth: no cell count in $(LSC_STAT)"; exit 1; }; \
