@@ -76,10 +76,11 @@ unit                  prefix    role
 ``lsc_tree_eq``       teq\_     tree B: equality of complemented bits, AND per group, group flops
                                 (kept hierarchy)
 ``lsc_err``           err\_     two error rails, fault checks, error pair, fatal latch, compared-
-                                cycle counter, mismatch pulse with its groups and count
+                                cycle counter, sticky mismatch and group mask, first mismatch
+                                (its groups and count)
 ``lsc_selftest``      st\_      self-test sequence, flip vectors, pass / fail per group
 ``lsc_regs``          regs\_    APB4 slave, register map, duplicated enable and mask, sticky
-                                status, first-mismatch capture, interrupt
+                                status, write-one-to-clear pulses, interrupt
 ``lsc_usp_pair``      pair\_    integration top: two ``usp_top`` (trimmed build), input and reset
                                 delay for the shadow, the output vectors, ``lsc_top``
 ====================  ========  ================================================================
@@ -158,7 +159,8 @@ edge                  event for the shadow sample of edge *s*
 s                     tree flops ``txor_mis_q[g]``, ``teq_eq_q[g]`` of every group; the
                       active flags of both rails (``err_act_q``, ``err_act_b_q``)
 s + 1                 ``lsc_err_p`` / ``lsc_err_n`` (section 6), ``lsc_fatal``;
-                      mismatch pulse ``err_mis_q`` with its groups and count; fault pulse
+                      internal mismatch pulse ``err_mis_q`` with its groups and count; fault
+                      pulse ``err_fault_q``
 s + 2                 STATUS.MISMATCH / FAULT, GSTICKY, FIRST_GRP, FIRST_CYC;
                       an output pair disagreement found at s + 1 reaches the fault pulse
 s + 3                 ``lsc_irq`` (status enabled, none set before)
@@ -224,10 +226,12 @@ disagreement of the trees in an enabled group does so too, since each rail follo
   reach the fault pulse one edge later than the others).
 
 A *mismatch* is ``any_a | ~all_ok_b`` (either rail). ``lsc_fatal`` sets at *s + 1* on a
-mismatch or a comparator fault and only reset clears it. ``err_mis_q`` (mismatch pulse),
-``err_grp_q[g] = hit_a[g] | ~ok_b[g]`` and ``err_cyc_q`` (the sample's count) go to the register
-bank, which keeps STATUS.MISMATCH, GSTICKY and the first mismatch; ``err_fault_q`` sets
-STATUS.FAULT.
+mismatch or a comparator fault and only reset clears it. From the internal mismatch pulse
+``err_mis_q`` (at *s + 1*), its groups ``err_grp_q[g] = hit_a[g] | ~ok_b[g]`` and its count
+``err_cyc_q``, ``lsc_err`` also keeps, at *s + 2*, the sticky mismatch (``err_mis_st_q``, read
+as STATUS.MISMATCH), the sticky group mask (GSTICKY) and the first mismatch (FIRST_GRP,
+FIRST_CYC); the register bank's write-one-to-clear pulses clear them. ``err_fault_q`` sets
+STATUS.FAULT in the register bank.
 
 **How the trees are kept apart.** Tree A computes ``OR(m ^ s ^ flip_a)``; tree B computes
 ``AND(~m XNOR ~(s ^ flip_b))`` from the complemented operands. Each is its own module with the
@@ -351,10 +355,11 @@ addr     register    access  fields                                             
   ``regs_gmask`` / ``regs_gmask_n``); rail A uses the first copy, rail B the second, and the
   copies are compared every cycle (section 6). Reads return the first copy.
 * STATUS and GSTICKY: a bit sets at the edge after its source pulse (section 5) and clears on a
-  write of 1; a bit that sets in the edge of its W1C write stays set.
-* FIRST_GRP and FIRST_CYC take ``err_grp_q`` and ``err_cyc_q`` at the edge where a mismatch pulse
-  sets STATUS.MISMATCH from 0, or where it arrives with the W1C write that clears MISMATCH; they
-  hold the first mismatch since STATUS.MISMATCH was last cleared.
+  write of 1; a bit that sets in the edge of its W1C write stays set. STATUS.MISMATCH and
+  GSTICKY are held in ``lsc_err``, the other STATUS bits in ``lsc_regs``.
+* FIRST_GRP and FIRST_CYC (in ``lsc_err``) take ``err_grp_q`` and ``err_cyc_q`` at the edge
+  where a mismatch pulse sets STATUS.MISMATCH from 0, or where it arrives with the W1C write
+  that clears MISMATCH; they hold the first mismatch since STATUS.MISMATCH was last cleared.
 * ``lsc_irq`` is a flop: ``OR(STATUS & IRQ_EN)``, one edge behind STATUS.
 * GMASK may change at any time; written at edge *w* it applies to the shadow samples of edges
   ``>= w`` (the rails read it in the cycle after the tree flops). CTRL.EN written at edge *w*
@@ -409,30 +414,33 @@ parameters and carry ``(* keep_hierarchy *)``.
 9.4 ``lsc_err #(G)``
 --------------------
 
-==============  ===  =====  =================================================================
-port            dir  width  meaning
-==============  ===  =====  =================================================================
-lsc_cmp_en      in   1      pin
-regs_en         in   1      CTRL.EN
-regs_en_n       in   1      complement copy of CTRL.EN
-regs_gmask      in   G      GMASK
-regs_gmask_n    in   G      complement copy of GMASK
-cmp_mis_a_q     in   G
-cmp_eq_b_q      in   G
-cmp_dis         in   G
-st_eval_a_q     in   1      the tree flops hold the tree-A injection
-st_eval_b_q     in   1      the tree flops hold the tree-B injection
-err_act_q       out  1      rail A's active flag of the sample in the tree flops
-err_p_q         out  1      ``lsc_err_p``, reset 0
-err_n_q         out  1      ``lsc_err_n``, reset 1
-err_fatal_q     out  1      ``lsc_fatal``
-err_mis_q       out  1      one cycle: the sample of the edge before was a mismatch
-err_grp_q       out  G      with ``err_mis_q``: its groups (``hit_a | ~ok_b``)
-err_cyc_q       out  32     with ``err_mis_q``: its count
-err_fault_q     out  1      one cycle: a comparator fault (section 6)
-err_cnt_q       out  32     live count of active samples (register CYCLE)
-err_dis_any     out  1      combinational: OR of ``cmp_dis`` (the fault check's own net)
-==============  ===  =====  =================================================================
+================  ===  =====  ===============================================================
+port              dir  width  meaning
+================  ===  =====  ===============================================================
+lsc_cmp_en        in   1      pin
+regs_en           in   1      CTRL.EN
+regs_en_n         in   1      complement copy of CTRL.EN
+regs_gmask        in   G      GMASK
+regs_gmask_n      in   G      complement copy of GMASK
+cmp_mis_a_q       in   G
+cmp_eq_b_q        in   G
+cmp_dis           in   G
+st_eval_a_q       in   1      the tree flops hold the tree-A injection
+st_eval_b_q       in   1      the tree flops hold the tree-B injection
+regs_mis_clr      in   1      combinational: W1C of STATUS.MISMATCH, acts at this edge
+regs_gsticky_clr  in   G      combinational: W1C of GSTICKY bits, acts at this edge
+err_act_q         out  1      rail A's active flag of the sample in the tree flops
+err_p_q           out  1      ``lsc_err_p``, reset 0
+err_n_q           out  1      ``lsc_err_n``, reset 1
+err_fatal_q       out  1      ``lsc_fatal``
+err_fault_q       out  1      one cycle: a comparator fault (section 6)
+err_cnt_q         out  32     live count of active samples (register CYCLE)
+err_dis_any       out  1      combinational: OR of ``cmp_dis`` (the fault check's own net)
+err_mis_st_q      out  1      STATUS.MISMATCH (sticky)
+err_gsticky_q     out  G      GSTICKY
+err_first_grp_q   out  G      FIRST_GRP
+err_first_cyc_q   out  32     FIRST_CYC
+================  ===  =====  ===============================================================
 
 9.5 ``lsc_selftest #(W, G, GROUP_END)``
 ---------------------------------------
@@ -461,10 +469,11 @@ in the include file): a start enters bit 0 and walks one bit per edge.
 9.6 ``lsc_regs #(W, G, DELAY, GROUP_END)``
 ------------------------------------------
 
-Inputs: the APB pins, ``err_act_q``, ``err_p_q``, ``err_n_q``, ``err_fatal_q``, ``err_mis_q``,
-``err_grp_q[G]``, ``err_cyc_q[32]``, ``err_fault_q``, ``err_cnt_q[32]``, ``st_busy_q``,
-``st_done_q``, ``st_fail_q[G]``. Outputs: PRDATA, PREADY, PSLVERR, ``regs_irq_q`` (pin
-``lsc_irq``) and, all flops:
+Inputs: the APB pins, ``err_act_q``, ``err_p_q``, ``err_n_q``, ``err_fatal_q``,
+``err_fault_q``, ``err_cnt_q[32]``, ``err_mis_st_q``, ``err_gsticky_q[G]``,
+``err_first_grp_q[G]``, ``err_first_cyc_q[32]``, ``st_busy_q``, ``st_done_q``, ``st_fail_q[G]``.
+Outputs: PRDATA, PREADY, PSLVERR, ``regs_irq_q`` (pin ``lsc_irq``), the combinational W1C
+pulses ``regs_mis_clr`` and ``regs_gsticky_clr[G]`` (9.4) and, all flops:
 
 ==================  =====  =============================================================
 port                width  field

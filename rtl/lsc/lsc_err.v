@@ -1,6 +1,7 @@
 // Lockstep comparator error stage (lockstep comparator specification, sections 5, 6 and 9.4):
 // two error rails fed by their own tree and their own copy of enable and mask, the two-rail
-// error pair, the comparator fault checks, the fatal latch and the compared-sample counter.
+// error pair, the comparator fault checks, the fatal latch, the compared-sample counter, the
+// sticky mismatch and group mask and the first mismatch.
 module lsc_err #(
     parameter integer G = 7
 ) (
@@ -16,16 +17,19 @@ module lsc_err #(
     input  wire [G-1:0] cmp_dis,
     input  wire         st_eval_a_q,
     input  wire         st_eval_b_q,
+    input  wire         regs_mis_clr,
+    input  wire [G-1:0] regs_gsticky_clr,
     output reg          err_act_q,
     output reg          err_p_q,
     output reg          err_n_q,
     output reg          err_fatal_q,
-    output reg          err_mis_q,
-    output reg  [G-1:0] err_grp_q,
-    output reg  [ 31:0] err_cyc_q,
     output reg          err_fault_q,
     output reg  [ 31:0] err_cnt_q,
-    output wire         err_dis_any
+    output wire         err_dis_any,
+    output reg          err_mis_st_q,
+    output reg  [G-1:0] err_gsticky_q,
+    output reg  [G-1:0] err_first_grp_q,
+    output reg  [ 31:0] err_first_cyc_q
 );
   // verilator lint_off UNUSEDPARAM
   // shared definitions: each unit uses only a subset
@@ -35,6 +39,10 @@ module lsc_err #(
   localparam [LSC_CNT_W-1:0] ERR_CNT_MAX = {LSC_CNT_W{1'b1}};
 
   reg          err_act_b_q;  // rail B's active flag, from the complement copy of CTRL.EN
+  reg          err_mis_q;  // the sample of the edge before was a mismatch
+  reg  [G-1:0] err_grp_q;  // with err_mis_q: its groups
+  reg  [ 31:0] err_cyc_q;  // with err_mis_q: its count
+  wire         err_first_take;
 
   wire [G-1:0] err_en_a;
   wire [G-1:0] err_en_b;
@@ -111,6 +119,27 @@ module lsc_err #(
         err_cnt_q <= {LSC_CNT_W{1'b0}};
       end else if (err_cnt_q != ERR_CNT_MAX) begin
         err_cnt_q <= err_cnt_q + 1'b1;
+      end
+    end
+  end
+
+  // Sticky mismatch (STATUS.MISMATCH), group mask and first mismatch, one edge after the pulse.
+  // The first mismatch is taken when MISMATCH is clear or cleared in the same edge; a bit that
+  // sets in the edge of its clearing write stays set.
+  assign err_first_take = err_mis_q && (!err_mis_st_q || regs_mis_clr);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_mis_st_q    <= 1'b0;
+      err_gsticky_q   <= {G{1'b0}};
+      err_first_grp_q <= {G{1'b0}};
+      err_first_cyc_q <= {LSC_CNT_W{1'b0}};
+    end else begin
+      err_mis_st_q  <= (err_mis_st_q && !regs_mis_clr) || err_mis_q;
+      err_gsticky_q <= (err_gsticky_q & ~regs_gsticky_clr) | err_grp_q;
+      if (err_first_take) begin
+        err_first_grp_q <= err_grp_q;
+        err_first_cyc_q <= err_cyc_q;
       end
     end
   end

@@ -1,6 +1,7 @@
 // Lockstep comparator register bank (lockstep comparator specification, section 8): APB4 slave
 // without wait states, enable and group mask held twice (as written and complemented),
-// self-test control, sticky status with write one to clear, first mismatch, level interrupt.
+// self-test control, sticky status with write one to clear, level interrupt; the sticky
+// mismatch, group mask and first mismatch are read from the error stage.
 module lsc_regs #(
     parameter integer W = 181,
     parameter integer G = 7,
@@ -29,11 +30,12 @@ module lsc_regs #(
     input  wire           err_p_q,
     input  wire           err_n_q,
     input  wire           err_fatal_q,
-    input  wire           err_mis_q,
-    input  wire [  G-1:0] err_grp_q,
-    input  wire [   31:0] err_cyc_q,
     input  wire           err_fault_q,
     input  wire [   31:0] err_cnt_q,
+    input  wire           err_mis_st_q,
+    input  wire [  G-1:0] err_gsticky_q,
+    input  wire [  G-1:0] err_first_grp_q,
+    input  wire [   31:0] err_first_cyc_q,
     input  wire           st_busy_q,
     input  wire           st_done_q,
     input  wire [  G-1:0] st_fail_q,
@@ -44,7 +46,9 @@ module lsc_regs #(
     output reg  [  G-1:0] regs_gmask,
     output reg  [  G-1:0] regs_gmask_n,
     output reg            regs_st_start,
-    output reg  [8*G-1:0] regs_st_bit
+    output reg  [8*G-1:0] regs_st_bit,
+    output wire           regs_mis_clr,
+    output wire [  G-1:0] regs_gsticky_clr
 );
   // verilator lint_off UNUSEDPARAM
   // shared definitions: each unit uses only a subset
@@ -61,11 +65,8 @@ module lsc_regs #(
   // ---------------------------------------------------------------- state
   reg  [     REGS_DW-1:0] regs_prdata_q;
   reg                     regs_pslverr_q;
-  reg  [LSC_STATUS_W-1:0] regs_status_q;
+  reg  [LSC_STATUS_W-1:1] regs_status_q;  // FAULT, ST_DONE, ST_FAIL; MISMATCH is err_mis_st_q
   reg  [LSC_STATUS_W-1:0] regs_irq_en_q;
-  reg  [           G-1:0] regs_gsticky_q;
-  reg  [           G-1:0] regs_first_grp_q;
-  reg  [   LSC_CNT_W-1:0] regs_first_cyc_q;
 
   // ---------------------------------------------------------------- decode
   wire                    regs_setup;
@@ -119,10 +120,9 @@ module lsc_regs #(
   wire [     REGS_DW-1:0] regs_gmask_new;
   wire [     REGS_DW-1:0] regs_irq_en_new;
   // verilator lint_on UNUSEDSIGNAL
-  wire [LSC_STATUS_W-1:0] regs_status_set;
+  wire [LSC_STATUS_W-1:1] regs_status_set;
   wire [LSC_STATUS_W-1:0] regs_status_clr;
-  wire [           G-1:0] regs_gsticky_clr;
-  wire                    regs_first_take;
+  wire [LSC_STATUS_W-1:0] regs_status;
 
   // A transfer is a setup cycle followed by one access cycle (PREADY is always 1).
   assign regs_setup = PSEL && !PENABLE;
@@ -196,10 +196,10 @@ module lsc_regs #(
   assign regs_gmask_w = {{REGS_DW - G{1'b0}}, regs_gmask};
   assign regs_st_ctrl_w = {{REGS_DW - 1{1'b0}}, regs_st_busy} << LSC_F_ST_BUSY;
   assign regs_st_result_w = {{REGS_DW - G{1'b0}}, st_fail_q};
-  assign regs_status_w = {{REGS_DW - LSC_STATUS_W{1'b0}}, regs_status_q};
+  assign regs_status_w = {{REGS_DW - LSC_STATUS_W{1'b0}}, regs_status};
   assign regs_irq_en_w = {{REGS_DW - LSC_STATUS_W{1'b0}}, regs_irq_en_q};
-  assign regs_gsticky_w = {{REGS_DW - G{1'b0}}, regs_gsticky_q};
-  assign regs_first_grp_w = {{REGS_DW - G{1'b0}}, regs_first_grp_q};
+  assign regs_gsticky_w = {{REGS_DW - G{1'b0}}, err_gsticky_q};
+  assign regs_first_grp_w = {{REGS_DW - G{1'b0}}, err_first_grp_q};
   assign regs_state_w = ({{REGS_DW - 1{1'b0}}, err_fatal_q} << LSC_F_STATE_FATAL)
       | ({{REGS_DW - 1{1'b0}}, err_act_q} << LSC_F_STATE_ACTIVE)
       | ({{REGS_DW - 1{1'b0}}, regs_st_busy} << LSC_F_STATE_ST_BUSY)
@@ -217,7 +217,7 @@ module lsc_regs #(
       | (regs_hit_irq_en ? regs_irq_en_w : REGS_ZERO)
       | (regs_hit_gsticky ? regs_gsticky_w : REGS_ZERO)
       | (regs_hit_first_grp ? regs_first_grp_w : REGS_ZERO)
-      | (regs_hit_first_cyc ? regs_first_cyc_q : REGS_ZERO)
+      | (regs_hit_first_cyc ? err_first_cyc_q : REGS_ZERO)
       | (regs_hit_cycle ? err_cnt_q : REGS_ZERO)
       | (regs_hit_state ? regs_state_w : REGS_ZERO)
       | (regs_hit_st_bit ? regs_bit_word : REGS_ZERO);
@@ -294,34 +294,25 @@ module lsc_regs #(
     end
   endgenerate
 
-  // ---------------------------------------------------------------- status and first mismatch
-  assign regs_status_set[LSC_F_MISMATCH] = err_mis_q;
+  // ---------------------------------------------------------------- status
+  assign regs_status = {regs_status_q, err_mis_st_q};
   assign regs_status_set[LSC_F_FAULT] = err_fault_q;
   assign regs_status_set[LSC_F_ST_DONE] = st_done_q;
   assign regs_status_set[LSC_F_ST_FAIL] = st_done_q && (|st_fail_q);
   assign regs_status_clr = (regs_wr && regs_hit_status) ? regs_w1c[LSC_STATUS_W-1:0]
       : {LSC_STATUS_W{1'b0}};
+  // W1C of the error stage's sticky bits, acting at the edge that ends the write
+  assign regs_mis_clr = regs_status_clr[LSC_F_MISMATCH];
   assign regs_gsticky_clr = (regs_wr && regs_hit_gsticky) ? regs_w1c[G-1:0] : {G{1'b0}};
-  // the first mismatch since MISMATCH was last clear, or cleared in this edge
-  assign regs_first_take = err_mis_q
-      && (!regs_status_q[LSC_F_MISMATCH] || regs_status_clr[LSC_F_MISMATCH]);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      regs_status_q    <= {LSC_STATUS_W{1'b0}};
-      regs_gsticky_q   <= {G{1'b0}};
-      regs_first_grp_q <= {G{1'b0}};
-      regs_first_cyc_q <= {LSC_CNT_W{1'b0}};
-      regs_irq_q       <= 1'b0;
+      regs_status_q <= {LSC_STATUS_W - 1{1'b0}};
+      regs_irq_q    <= 1'b0;
     end else begin
       // A status bit that sets in the edge of its clearing write stays set.
-      regs_status_q  <= (regs_status_q & ~regs_status_clr) | regs_status_set;
-      regs_gsticky_q <= (regs_gsticky_q & ~regs_gsticky_clr) | err_grp_q;
-      if (regs_first_take) begin
-        regs_first_grp_q <= err_grp_q;
-        regs_first_cyc_q <= err_cyc_q;
-      end
-      regs_irq_q <= |(regs_status_q & regs_irq_en_q);
+      regs_status_q <= (regs_status_q & ~regs_status_clr[LSC_STATUS_W-1:1]) | regs_status_set;
+      regs_irq_q <= |(regs_status & regs_irq_en_q);
     end
   end
 

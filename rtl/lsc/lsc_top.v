@@ -44,12 +44,13 @@ module lsc_top #(
   wire           err_p_q;
   wire           err_n_q;
   wire           err_fatal_q;
-  wire           err_mis_q;
-  wire [  G-1:0] err_grp_q;
-  wire [   31:0] err_cyc_q;
   wire           err_fault_q;
   wire [   31:0] err_cnt_q;
   wire           err_dis_any;
+  wire           err_mis_st_q;
+  wire [  G-1:0] err_gsticky_q;
+  wire [  G-1:0] err_first_grp_q;
+  wire [   31:0] err_first_cyc_q;
   wire [  W-1:0] st_flip_a;
   wire [  W-1:0] st_flip_b;
   wire           st_eval_a_q;
@@ -64,6 +65,8 @@ module lsc_top #(
   wire [  G-1:0] regs_gmask_n;
   wire           regs_st_start;
   wire [8*G-1:0] regs_st_bit;
+  wire           regs_mis_clr;
+  wire [  G-1:0] regs_gsticky_clr;
 
   // ------------------------------------------------------------ reset
   lsc_rst_sync u_rst_sync (
@@ -103,28 +106,31 @@ module lsc_top #(
   lsc_err #(
       .G(G)
   ) u_err (
-      .clk         (clk),
-      .rst_n       (rsync_rst_n),
-      .lsc_cmp_en  (lsc_cmp_en),
-      .regs_en     (regs_en),
-      .regs_en_n   (regs_en_n),
-      .regs_gmask  (regs_gmask),
-      .regs_gmask_n(regs_gmask_n),
-      .cmp_mis_a_q (cmp_mis_a_q),
-      .cmp_eq_b_q  (cmp_eq_b_q),
-      .cmp_dis     (cmp_dis),
-      .st_eval_a_q (st_eval_a_q),
-      .st_eval_b_q (st_eval_b_q),
-      .err_act_q   (err_act_q),
-      .err_p_q     (err_p_q),
-      .err_n_q     (err_n_q),
-      .err_fatal_q (err_fatal_q),
-      .err_mis_q   (err_mis_q),
-      .err_grp_q   (err_grp_q),
-      .err_cyc_q   (err_cyc_q),
-      .err_fault_q (err_fault_q),
-      .err_cnt_q   (err_cnt_q),
-      .err_dis_any (err_dis_any)
+      .clk             (clk),
+      .rst_n           (rsync_rst_n),
+      .lsc_cmp_en      (lsc_cmp_en),
+      .regs_en         (regs_en),
+      .regs_en_n       (regs_en_n),
+      .regs_gmask      (regs_gmask),
+      .regs_gmask_n    (regs_gmask_n),
+      .cmp_mis_a_q     (cmp_mis_a_q),
+      .cmp_eq_b_q      (cmp_eq_b_q),
+      .cmp_dis         (cmp_dis),
+      .st_eval_a_q     (st_eval_a_q),
+      .st_eval_b_q     (st_eval_b_q),
+      .regs_mis_clr    (regs_mis_clr),
+      .regs_gsticky_clr(regs_gsticky_clr),
+      .err_act_q       (err_act_q),
+      .err_p_q         (err_p_q),
+      .err_n_q         (err_n_q),
+      .err_fatal_q     (err_fatal_q),
+      .err_fault_q     (err_fault_q),
+      .err_cnt_q       (err_cnt_q),
+      .err_dis_any     (err_dis_any),
+      .err_mis_st_q    (err_mis_st_q),
+      .err_gsticky_q   (err_gsticky_q),
+      .err_first_grp_q (err_first_grp_q),
+      .err_first_cyc_q (err_first_cyc_q)
   );
 
   lsc_selftest #(
@@ -156,37 +162,40 @@ module lsc_top #(
       .DELAY    (DELAY),
       .GROUP_END(GROUP_END)
   ) u_regs (
-      .clk          (clk),
-      .rst_n        (rsync_rst_n),
-      .PSEL         (PSEL),
-      .PENABLE      (PENABLE),
-      .PWRITE       (PWRITE),
-      .PADDR        (PADDR),
-      .PWDATA       (PWDATA),
-      .PSTRB        (PSTRB),
-      .PPROT        (PPROT),
-      .PRDATA       (PRDATA),
-      .PREADY       (PREADY),
-      .PSLVERR      (PSLVERR),
-      .err_act_q    (err_act_q),
-      .err_p_q      (err_p_q),
-      .err_n_q      (err_n_q),
-      .err_fatal_q  (err_fatal_q),
-      .err_mis_q    (err_mis_q),
-      .err_grp_q    (err_grp_q),
-      .err_cyc_q    (err_cyc_q),
-      .err_fault_q  (err_fault_q),
-      .err_cnt_q    (err_cnt_q),
-      .st_busy_q    (st_busy_q),
-      .st_done_q    (st_done_q),
-      .st_fail_q    (st_fail_q),
-      .regs_irq_q   (regs_irq_q),
-      .regs_en      (regs_en),
-      .regs_en_n    (regs_en_n),
-      .regs_gmask   (regs_gmask),
-      .regs_gmask_n (regs_gmask_n),
-      .regs_st_start(regs_st_start),
-      .regs_st_bit  (regs_st_bit)
+      .clk             (clk),
+      .rst_n           (rsync_rst_n),
+      .PSEL            (PSEL),
+      .PENABLE         (PENABLE),
+      .PWRITE          (PWRITE),
+      .PADDR           (PADDR),
+      .PWDATA          (PWDATA),
+      .PSTRB           (PSTRB),
+      .PPROT           (PPROT),
+      .PRDATA          (PRDATA),
+      .PREADY          (PREADY),
+      .PSLVERR         (PSLVERR),
+      .err_act_q       (err_act_q),
+      .err_p_q         (err_p_q),
+      .err_n_q         (err_n_q),
+      .err_fatal_q     (err_fatal_q),
+      .err_fault_q     (err_fault_q),
+      .err_cnt_q       (err_cnt_q),
+      .err_mis_st_q    (err_mis_st_q),
+      .err_gsticky_q   (err_gsticky_q),
+      .err_first_grp_q (err_first_grp_q),
+      .err_first_cyc_q (err_first_cyc_q),
+      .st_busy_q       (st_busy_q),
+      .st_done_q       (st_done_q),
+      .st_fail_q       (st_fail_q),
+      .regs_irq_q      (regs_irq_q),
+      .regs_en         (regs_en),
+      .regs_en_n       (regs_en_n),
+      .regs_gmask      (regs_gmask),
+      .regs_gmask_n    (regs_gmask_n),
+      .regs_st_start   (regs_st_start),
+      .regs_st_bit     (regs_st_bit),
+      .regs_mis_clr    (regs_mis_clr),
+      .regs_gsticky_clr(regs_gsticky_clr)
   );
 
   assign lsc_err_p = err_p_q;
