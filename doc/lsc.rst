@@ -584,13 +584,13 @@ As measured on the RTL of this revision; no thresholds.
 ==========================================  =====================================================
 target                                      figure
 ==========================================  =====================================================
-``make elab`` (``elab-lsc``), Yosys         ``lsc_top`` 3,260 cells (the trees 543 each);
-generic cells, design totals                ``lsc_usp_pair`` 43,175 cells (SRAM macros as black
+``make elab`` (``elab-lsc``), Yosys         ``lsc_top`` 3,266 cells (the trees 543 each);
+generic cells, design totals                ``lsc_usp_pair`` 42,944 cells (SRAM macros as black
                                             boxes)
-``make lsc-synth``, stock flow synthesis    2,947 cells (147 buffers, 636 flops), 56,945 um2;
+``make lsc-synth``, stock flow synthesis    2,921 cells (151 buffers, 636 flops), 56,316 um2;
 of ``lsc_top`` (W 181, G 7, DELAY 2)        the trees stay modules of their own (431 and 440
                                             cells: different structures)
-``make lsc-sta``, slow corner, data pins,   worst setup slack +6.37 ns (APB address to an
+``make lsc-sta``, slow corner, data pins,   worst setup slack +6.11 ns (APB address to an
 before placement, 12.5 ns, 30 % I/O delay   ST_BIT flop); no path needs a further stage
 ==========================================  =====================================================
 
