@@ -526,7 +526,10 @@ are the trimmed build (file list ``rtl/usp_trimmed.f``); their RTL is unchanged.
   in reset, so every sample from then on compares equal on a fault-free pair.
 * **APB and outputs.** The pair's pins are the main engine's pins of the engine specification,
   section 3 (same names), plus ``lsc_top``'s APB pins, ``lsc_err_p``, ``lsc_err_n``,
-  ``lsc_fatal`` and ``lsc_irq``.
+  ``lsc_fatal`` and ``lsc_irq``. In reset all outputs are 0 except ``PREADY`` and
+  ``lsc_err_n``. The file list names the engine's list with ``-f``, read relative to the
+  working directory (Verilator, slang); Icarus reads a nested list relative to the including
+  file, so an Icarus build concatenates the two lists.
 * **Unreset engine state.** The register file, the FU data registers and the frame banks are
   not reset, so the two engines start from different values. Every engine output is a reset
   flop; the only output fed from unreset storage is W data, loaded from an output bank that the
