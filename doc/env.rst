@@ -469,9 +469,10 @@ written into slot ``n mod 2``; so ``g[n-1]`` is in slot ``(n-1) mod 2`` and ``g[
 (the data operand is forced to 0), so no clearing pass is needed at a start.
 
 Writes: the MAC result of each section's sum (write port B, cycle k + 5 of its slot 4); s0 in
-the cycle of band-pass slot 4 of section 0, and d in the cycle of low-pass slot 4 of section 0
-(port A, from the data operand). Both ports can write in one cycle (AMAG, NBP 4: cycle 32), never
-the same word. Every signal a configuration reads is written once per sample, after its reads.
+the cycle after band-pass slot 4 of section 0, and d in the cycle after low-pass slot 4 of
+section 0 (port A, from the MAC's registered data operand ``mac_data_e1``). The two ports never
+write the same word. Every signal a configuration reads is written once per sample, after its
+reads and no later than cycle E.
 
 8.2 Per-channel counters, start and stop
 ----------------------------------------
@@ -556,7 +557,9 @@ sample offered with ``env_in_ready`` = 1 always fits.
 ``PREADY`` is always 1. ``PRDATA`` and ``PSLVERR`` are flops loaded at the edge that ends the
 setup phase and cleared at the edge that ends the access phase (``PRDATA`` is 0 for a write);
 a write acts at the edge that ends the access phase. Byte lanes with ``PSTRB`` 0 keep their
-bits; range checks look at the merged word. Reserved bits read 0 and ignore writes.
+bits; range checks look at the merged word. Reserved bits read 0 and ignore writes. The error
+is decided with the state of the setup cycle (locks included); the write acts at the end of the
+access phase exactly when ``PSLVERR`` is 0.
 ``PSLVERR`` = 1, with no state change, for:
 
 * an address outside the map, or ``PADDR[1:0]`` != 0 (read or write; PRDATA 0);
@@ -693,7 +696,8 @@ seq_op_wr_q         out  1      write tag: the sum's result is written to the st
 seq_op_waddr_q      out  7      its state index (8.1)
 seq_cmem_addr_q     out  7      coefficient index of the op
 seq_smem_raddr_q    out  7      state index read by the op
-seq_smem_wr_en      out  1      port A write (s0 or d) in this cycle, data ``mac_dmux``
+seq_smem_wr_en      out  1      port A write (s0 or d), the cycle after the slot 4 op; data
+                                ``mac_data_e1``
 seq_smem_waddr      out  7
 seq_hil_rd_q        out  1      Hilbert pair op in this cycle
 seq_hil_idx_q       out  3      its j, 0..7 (k = 2j + 1)
@@ -736,7 +740,8 @@ smem_rd_data        in   20     state word of ``seq_smem_raddr_q``
 hil_diff            in   17     Hilbert pair difference
 dem_d               in   20
 seq_x_q             in   16
-mac_dmux            out  20     combinational: the selected data operand after the zero mask
+mac_data_e1         out  20     the data operand registered at the end of the issue cycle
+                                (after select and zero mask): port A write data
 mac_res_q           out  20     result, held until the next result
 mac_res_valid_q     out  1      one cycle, k + 5 of the sum's last op
 mac_sat_q           out  1      with ``mac_res_valid_q``: clamped
@@ -827,7 +832,7 @@ dec_sat_pulse_q     out  8      channel c: a final with sat (stage A) or a clamp
 -> ``cmem_apb_data[24]`` (combinational reads). Index >= 120 reads 0 and is never written.
 
 ``env_state_mem``: state array: ``seq_smem_raddr_q[7]`` -> ``smem_rd_data[20]``; port A
-``seq_smem_wr_en``, ``seq_smem_waddr[7]``, ``mac_dmux[20]``; port B ``mac_res_valid_q`` and
+``seq_smem_wr_en``, ``seq_smem_waddr[7]``, ``mac_data_e1[20]``; port B ``mac_res_valid_q`` and
 ``mac_wr_q``, ``mac_waddr_q[7]``, ``mac_res_q[20]``. Delay line: ``hil_rd_addr_a[8]`` ->
 ``smem_dl_data_a[16]``, ``hil_rd_addr_b[8]`` -> ``smem_dl_data_b[16]``, write
 ``seq_dl_wr_q``, ``hil_dl_waddr[8]``, ``dem_v[16]``. Index >= 248 reads 0.

@@ -19,7 +19,7 @@ module env_mac (
     input  wire [16:0] hil_diff,
     input  wire [19:0] dem_d,
     input  wire [15:0] seq_x_q,
-    output reg  [19:0] mac_dmux,
+    output reg  [19:0] mac_data_e1,
     output reg  [19:0] mac_res_q,
     output reg         mac_res_valid_q,
     output reg         mac_sat_q,
@@ -41,6 +41,7 @@ module env_mac (
 
   // ---------------------------------------------------------------- operand select (issue cycle)
   reg  [ENV_CW-1:0] mac_cmux;
+  reg  [ENV_DW-1:0] mac_dmux;
   wire [ENV_DW-1:0] mac_x_s0;
   wire [ENV_DW-1:0] mac_diff_ext;
 
@@ -122,7 +123,6 @@ module env_mac (
 
   // ---------------------------------------------------------------- datapath
   reg signed  [    ENV_CW-1:0] mac_coef_e1;
-  reg signed  [    ENV_DW-1:0] mac_data_e1;
   reg signed  [  ENV_PP_W-1:0] mac_pp_hi_e2;
   reg signed  [  ENV_PP_W-1:0] mac_pp_lo_e2;
   reg signed  [ENV_PROD_W-1:0] mac_prod_e3;
@@ -141,7 +141,7 @@ module env_mac (
   wire                         mac_over;
   wire                         mac_under;
 
-  assign mac_data_hi = mac_data_e1[ENV_DW-1:ENV_MUL_LO_W];
+  assign mac_data_hi = $signed(mac_data_e1[ENV_DW-1:ENV_MUL_LO_W]);
   assign mac_data_lo = {1'b0, mac_data_e1[ENV_MUL_LO_W-1:0]};
   assign mac_prod_ext = {{ENV_ACC_W - ENV_PROD_W{mac_prod_e3[ENV_PROD_W-1]}}, mac_prod_e3};
   assign mac_addend = mac_ctl_e3[1] ? -mac_prod_ext : mac_prod_ext;

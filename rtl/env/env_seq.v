@@ -104,6 +104,8 @@ module env_seq (
   reg                          seq_sat_acc_q;
   reg  [           ENV_DW-1:0] seq_fhold_q;
   reg                          seq_pa_wr_q;
+  reg                          seq_pa_wr_e1_q;  // port A write, the cycle after slot 4
+  reg  [      ENV_SMEM_AW-1:0] seq_pa_waddr_e1_q;
   reg  [      ENV_SMEM_AW-1:0] seq_pa_waddr_q;
 
   // per-channel counters
@@ -413,8 +415,20 @@ module env_seq (
     end
   end
 
-  assign seq_smem_wr_en = seq_pa_wr_q;
-  assign seq_smem_waddr = seq_pa_waddr_q;
+  // Port A writes the registered data operand of slot 4 one cycle later, after the reads of
+  // the signal by its own section (8.1).
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_pa_wr_e1_q    <= 1'b0;
+      seq_pa_waddr_e1_q <= {ENV_SMEM_AW{1'b0}};
+    end else begin
+      seq_pa_wr_e1_q    <= seq_pa_wr_q && seq_op_valid_q;
+      seq_pa_waddr_e1_q <= seq_pa_waddr_q;
+    end
+  end
+
+  assign seq_smem_wr_en = seq_pa_wr_e1_q;
+  assign seq_smem_waddr = seq_pa_waddr_e1_q;
   assign seq_u_src_q = !seq_has_bp;
 
   // ---------------------------------------------------------------- strobes

@@ -8,7 +8,7 @@ module env_state_mem (
     output wire [19:0] smem_rd_data,
     input  wire        seq_smem_wr_en,
     input  wire [ 6:0] seq_smem_waddr,
-    input  wire [19:0] mac_dmux,
+    input  wire [19:0] mac_data_e1,
     input  wire        mac_res_valid_q,
     input  wire        mac_wr_q,
     input  wire [ 6:0] mac_waddr_q,
@@ -42,7 +42,7 @@ module env_state_mem (
       if (smem_wr_b && (mac_waddr_q == word[ENV_SMEM_AW-1:0])) begin
         smem_state_q[word*ENV_DW+:ENV_DW] <= mac_res_q;
       end else if (seq_smem_wr_en && (seq_smem_waddr == word[ENV_SMEM_AW-1:0])) begin
-        smem_state_q[word*ENV_DW+:ENV_DW] <= mac_dmux;
+        smem_state_q[word*ENV_DW+:ENV_DW] <= mac_data_e1;
       end
     end
   end

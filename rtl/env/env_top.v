@@ -108,7 +108,7 @@ module env_top (
   wire [15:0] smem_dl_data_b;
 
   // MAC, Hilbert, demodulator, CORDIC
-  wire [19:0] mac_dmux;
+  wire [19:0] mac_data_e1;
   wire [19:0] mac_res_q;
   wire        mac_res_valid_q;
   wire        mac_sat_q;
@@ -262,7 +262,7 @@ module env_top (
       .smem_rd_data    (smem_rd_data),
       .seq_smem_wr_en  (seq_smem_wr_en),
       .seq_smem_waddr  (seq_smem_waddr),
-      .mac_dmux        (mac_dmux),
+      .mac_data_e1     (mac_data_e1),
       .mac_res_valid_q (mac_res_valid_q),
       .mac_wr_q        (mac_wr_q),
       .mac_waddr_q     (mac_waddr_q),
@@ -294,7 +294,7 @@ module env_top (
       .hil_diff       (hil_diff),
       .dem_d          (dem_d),
       .seq_x_q        (seq_x_q),
-      .mac_dmux       (mac_dmux),
+      .mac_data_e1    (mac_data_e1),
       .mac_res_q      (mac_res_q),
       .mac_res_valid_q(mac_res_valid_q),
       .mac_sat_q      (mac_sat_q),
