@@ -73,18 +73,18 @@ module env_seq (
   `include "env_defs.vh"
   // verilator lint_on UNUSEDPARAM
 
-  localparam integer CW = ENV_CYC_W;
+  localparam integer SEQ_CW = ENV_CYC_W;
   localparam [1:0] SEQ_IDLE = 2'd0;  // waiting for a sample
   localparam [1:0] SEQ_SETUP = 2'd1;  // sample taken, cycle 0 decoded
   localparam [1:0] SEQ_RUN = 2'd2;  // cycles 0 .. E
-  localparam [CW-1:0] SEQ_HIL_OPS = ENV_HIL_NOPS[CW-1:0];
-  localparam [CW-1:0] SEQ_SECT_OPS = ENV_SECT_OPS[CW-1:0];
-  localparam [CW-1:0] SEQ_MAC_TAIL = ENV_MAC_LAT[CW-1:0] - 1'b1;  // slot 4 to result, minus 1
-  localparam [CW-1:0] SEQ_I_CYC = ENV_HIL_I_CYC[CW-1:0];
-  localparam [CW-1:0] SEQ_Q_CYC = ENV_HIL_Q_CYC[CW-1:0];
-  localparam [CW-1:0] SEQ_DL_MIN = ENV_DL_WR_MIN[CW-1:0];
-  localparam [CW-1:0] SEQ_AMAG_DD = ENV_AMAG_DD[CW-1:0];
-  localparam [CW-1:0] SEQ_LP_LEAD = 6'd4;  // state ops of a section before its slot 4
+  localparam [SEQ_CW-1:0] SEQ_HIL_OPS = ENV_HIL_NOPS[SEQ_CW-1:0];
+  localparam [SEQ_CW-1:0] SEQ_SECT_OPS = ENV_SECT_OPS[SEQ_CW-1:0];
+  localparam [SEQ_CW-1:0] SEQ_MAC_TAIL = ENV_MAC_LAT[SEQ_CW-1:0] - 1'b1;  // slot 4 to result, minus 1
+  localparam [SEQ_CW-1:0] SEQ_I_CYC = ENV_HIL_I_CYC[SEQ_CW-1:0];
+  localparam [SEQ_CW-1:0] SEQ_Q_CYC = ENV_HIL_Q_CYC[SEQ_CW-1:0];
+  localparam [SEQ_CW-1:0] SEQ_DL_MIN = ENV_DL_WR_MIN[SEQ_CW-1:0];
+  localparam [SEQ_CW-1:0] SEQ_AMAG_DD = ENV_AMAG_DD[SEQ_CW-1:0];
+  localparam [SEQ_CW-1:0] SEQ_LP_LEAD = 6'd4;  // state ops of a section before its slot 4
   localparam [ENV_CNT_W-1:0] SEQ_CNT_MAX = 5'd31;
   localparam [ENV_CNT_W-1:0] SEQ_WP_LAST = ENV_HIL_LEN[ENV_CNT_W-1:0] - 1'b1;
   localparam [2:0] SEQ_SIG_S0 = ENV_SIG_S0[2:0];
@@ -92,7 +92,7 @@ module env_seq (
 
   // ---------------------------------------------------------------- sample registers
   reg  [                  1:0] seq_state_q;
-  reg  [               CW-1:0] seq_cyc_q;
+  reg  [           SEQ_CW-1:0] seq_cyc_q;
   reg  [        ENV_NBP_W-1:0] seq_nbp_q;
   reg  [        ENV_NLP_W-1:0] seq_nlp_q;
   reg  [        ENV_DM1_W-1:0] seq_dm1_q;
@@ -120,32 +120,32 @@ module env_seq (
   wire                         seq_amag;
   wire                         seq_has_bp;
   wire                         seq_has_lp;
-  wire [               CW-1:0] seq_h;
-  wire [               CW-1:0] seq_bpe;
-  wire [               CW-1:0] seq_u;
-  wire [               CW-1:0] seq_dd;
-  wire [               CW-1:0] seq_dd_m4;
-  wire [               CW-1:0] seq_wv;
-  wire [               CW-1:0] seq_lastp1;
-  wire [               CW-1:0] seq_s1;
-  wire [               CW-1:0] seq_lpe;
-  wire [               CW-1:0] seq_yf;
-  wire [               CW-1:0] seq_e_a;
-  wire [               CW-1:0] seq_e_b;
-  wire [               CW-1:0] seq_e;
+  wire [           SEQ_CW-1:0] seq_h;
+  wire [           SEQ_CW-1:0] seq_bpe;
+  wire [           SEQ_CW-1:0] seq_u;
+  wire [           SEQ_CW-1:0] seq_dd;
+  wire [           SEQ_CW-1:0] seq_dd_m4;
+  wire [           SEQ_CW-1:0] seq_wv;
+  wire [           SEQ_CW-1:0] seq_lastp1;
+  wire [           SEQ_CW-1:0] seq_s1;
+  wire [           SEQ_CW-1:0] seq_lpe;
+  wire [           SEQ_CW-1:0] seq_yf;
+  wire [           SEQ_CW-1:0] seq_e_a;
+  wire [           SEQ_CW-1:0] seq_e_b;
+  wire [           SEQ_CW-1:0] seq_e;
 
-  function automatic [CW-1:0] seq_max;
-    input [CW-1:0] a;
-    input [CW-1:0] b;
+  function automatic [SEQ_CW-1:0] seq_max;
+    input [SEQ_CW-1:0] lhs;
+    input [SEQ_CW-1:0] rhs;
     begin
-      seq_max = (a > b) ? a : b;
+      seq_max = (lhs > rhs) ? lhs : rhs;
     end
   endfunction
 
-  function automatic [CW-1:0] seq_times5;
-    input [2:0] n;
+  function automatic [SEQ_CW-1:0] seq_times5;
+    input [2:0] count;
     begin
-      seq_times5 = {1'b0, n, 2'b00} + {3'b000, n};
+      seq_times5 = {1'b0, count, 2'b00} + {3'b000, count};
     end
   endfunction
 
@@ -154,12 +154,12 @@ module env_seq (
   assign seq_amag = (seq_mode_q == ENV_MODE_AMAG);
   assign seq_has_bp = (seq_nbp_q != {ENV_NBP_W{1'b0}});
   assign seq_has_lp = (seq_nlp_q != {ENV_NLP_W{1'b0}});
-  assign seq_h = seq_amag ? SEQ_HIL_OPS : {CW{1'b0}};
+  assign seq_h = seq_amag ? SEQ_HIL_OPS : {SEQ_CW{1'b0}};
   assign seq_bpe = seq_h + seq_times5(seq_nbp_q);
-  assign seq_u = seq_has_bp ? (seq_bpe + SEQ_MAC_TAIL) : {CW{1'b0}};
+  assign seq_u = seq_has_bp ? (seq_bpe + SEQ_MAC_TAIL) : {SEQ_CW{1'b0}};
   assign seq_dd = seq_abs ? (seq_u + 1'b1) : (seq_sqr ? (seq_u + SEQ_MAC_TAIL + 1'b1) :
                                               SEQ_AMAG_DD);
-  assign seq_dd_m4 = (seq_dd > SEQ_LP_LEAD) ? (seq_dd - SEQ_LP_LEAD) : {CW{1'b0}};
+  assign seq_dd_m4 = (seq_dd > SEQ_LP_LEAD) ? (seq_dd - SEQ_LP_LEAD) : {SEQ_CW{1'b0}};
   assign seq_wv = seq_max(seq_u, SEQ_DL_MIN);
   assign seq_lastp1 = seq_sqr ? (seq_u + 1'b1) : seq_bpe;
   assign seq_s1 = seq_max(seq_lastp1, seq_dd_m4);
@@ -195,7 +195,7 @@ module env_seq (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seq_state_q   <= SEQ_IDLE;
-      seq_cyc_q     <= {CW{1'b0}};
+      seq_cyc_q     <= {SEQ_CW{1'b0}};
       seq_busy_q    <= 1'b0;
       seq_chan_q    <= {ENV_CH_W{1'b0}};
       seq_x_q       <= {ENV_X_W{1'b0}};
@@ -231,7 +231,7 @@ module env_seq (
         seq_par_q     <= seq_par_in;
       end else if (seq_state_q == SEQ_SETUP) begin
         seq_state_q <= SEQ_RUN;
-        seq_cyc_q   <= {CW{1'b0}};
+        seq_cyc_q   <= {SEQ_CW{1'b0}};
       end else if (seq_last || (seq_state_q != SEQ_RUN)) begin
         // done, or a sample of a stopped channel dropped
         seq_state_q <= SEQ_IDLE;
@@ -271,24 +271,24 @@ module env_seq (
   endgenerate
 
   // ---------------------------------------------------------------- op decode for the next cycle
-  wire [CW-1:0] seq_nk;
-  wire          seq_nk_live;
-  wire          seq_hil_op;
-  wire          seq_bp_op;
-  wire          seq_sq_op;
-  wire          seq_lp_op;
-  wire [CW-1:0] seq_bp_v;
-  wire [CW-1:0] seq_lp_v;
-  reg  [   2:0] seq_sect;  // section within its cascade
-  reg  [   2:0] seq_slot;
-  reg           seq_is_lp;
-  reg  [   2:0] seq_sig_in;
-  reg  [   2:0] seq_sig_out;
-  reg  [   2:0] seq_k;
-  reg  [   2:0] seq_csect;
+  wire [SEQ_CW-1:0] seq_nk;
+  wire              seq_nk_live;
+  wire              seq_hil_op;
+  wire              seq_bp_op;
+  wire              seq_sq_op;
+  wire              seq_lp_op;
+  wire [SEQ_CW-1:0] seq_bp_v;
+  wire [SEQ_CW-1:0] seq_lp_v;
+  reg  [       2:0] seq_sect;  // section within its cascade
+  reg  [       2:0] seq_slot;
+  reg               seq_is_lp;
+  reg  [       2:0] seq_sig_in;
+  reg  [       2:0] seq_sig_out;
+  reg  [       2:0] seq_k;
+  reg  [       2:0] seq_csect;
 
   // Cycle 0 is decoded in the set-up cycle; no op after the last cycle.
-  assign seq_nk = (seq_state_q == SEQ_SETUP) ? {CW{1'b0}} : (seq_cyc_q + 1'b1);
+  assign seq_nk = (seq_state_q == SEQ_SETUP) ? {SEQ_CW{1'b0}} : (seq_cyc_q + 1'b1);
   assign seq_nk_live = (seq_state_q == SEQ_SETUP) || ((seq_state_q == SEQ_RUN) && !seq_last);
   assign seq_hil_op = seq_nk_live && seq_amag && (seq_nk < SEQ_HIL_OPS);
   assign seq_bp_op = seq_nk_live && (seq_nk >= seq_h) && (seq_nk < seq_bpe);
@@ -368,7 +368,7 @@ module env_seq (
       seq_hil_idx_q <= seq_nk[2:0];
       seq_cmem_addr_q <= seq_cbase_q + {1'b0, seq_times5(seq_csect)} + {4'd0, seq_k};
       if (seq_hil_op) begin
-        seq_op_first_q <= (seq_nk == {CW{1'b0}});
+        seq_op_first_q <= (seq_nk == {SEQ_CW{1'b0}});
         seq_op_last_q  <= (seq_nk == SEQ_HIL_OPS - 1'b1);
         seq_op_neg_q   <= 1'b0;
         seq_op_csel_q  <= ENV_CSEL_HIL;
