@@ -162,7 +162,12 @@ integers stored, value ``c / 2^22``)::
 
 A clamp is a saturation event. The coefficients are those of a ``scipy.signal`` second-order
 section ``[b0, b1, b2, 1, a1, a2]``, each quantized as ``round(c * 2^22)`` and clamped to 24 bits
-by the software that writes them; the block uses the integers as written.
+by the software that writes them; the block uses the integers as written. Scale each section's
+numerator so that the section's own gain in its passband is about 1 (band-pass: at the
+resonance; low-pass: at DC): ``scipy.signal.butter(.., output='sos')`` puts the whole cascade
+gain into the first section, whose b coefficients then fall below the Q2.22 resolution (a
+600 Hz fourth-order low-pass at 200 kS/s has a first-section b0 near 1e-8, which quantizes to
+0). With per-section scaling the same low-pass has b0 = 366 / 2^22.
 
 Band-pass cascade: NBP sections (CFG.NBP, 0..4); section *j* (j = 0..NBP-1) uses coefficient
 section *j* of the channel's profile, input ``s_j``, output ``s_(j+1)``. Its output
