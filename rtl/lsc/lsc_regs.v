@@ -65,6 +65,7 @@ module lsc_regs #(
   // ---------------------------------------------------------------- state
   reg  [     REGS_DW-1:0] regs_prdata_q;
   reg                     regs_pslverr_q;
+  reg                     regs_wr_ok_q;  // the setup phase was a write that passed its checks
   reg  [LSC_STATUS_W-1:1] regs_status_q;  // FAULT, ST_DONE, ST_FAIL; MISMATCH is err_mis_st_q
   reg  [LSC_STATUS_W-1:0] regs_irq_en_q;
 
@@ -188,8 +189,10 @@ module lsc_regs #(
   assign regs_err_st_bit = PWRITE && regs_hit_st_bit && (regs_st_busy || (|regs_bit_bad));
   assign regs_err = regs_err_unmapped || regs_err_read_only || regs_err_st_bit;
 
-  // A write acts at the edge that ends its access phase, and only without an error.
-  assign regs_wr = regs_access && PWRITE && !regs_err;
+  // A write acts at the edge that ends its access phase, with the verdict of its own setup
+  // phase: a self-test that ends between the two phases cannot turn a refused write into one
+  // that acts, and an access phase without a setup phase writes nothing.
+  assign regs_wr = regs_access && PWRITE && regs_wr_ok_q;
 
   // ---------------------------------------------------------------- read words
   assign regs_ctrl_w = {{REGS_DW - 1{1'b0}}, regs_en} << LSC_F_CTRL_EN;
@@ -235,9 +238,11 @@ module lsc_regs #(
     if (!rst_n) begin
       regs_prdata_q  <= REGS_ZERO;
       regs_pslverr_q <= 1'b0;
+      regs_wr_ok_q   <= 1'b0;
     end else begin
       regs_prdata_q  <= (regs_setup && !PWRITE && !regs_err) ? regs_rd_word : REGS_ZERO;
       regs_pslverr_q <= regs_setup && regs_err;
+      regs_wr_ok_q   <= regs_setup && PWRITE && !regs_err;
     end
   end
 
