@@ -312,17 +312,18 @@ takes 4 cycles and can be repeated with other ST_BIT values to exercise every bi
 8.1 Access rules
 ----------------
 
-As in the sigma-delta front end specification, section 9.1: ``PREADY`` is always 1;
-``PRDATA`` and ``PSLVERR`` are flops loaded at the edge that ends the setup phase and cleared at
-the edge that ends the access phase (``PRDATA`` is 0 for a write); a write acts at the edge that
-ends the access phase, with the verdict of its own setup phase (the checks below are taken in
-the setup cycle; an access phase that follows no write setup phase writes nothing). Byte lanes with ``PSTRB`` 0 keep their bits; range checks look at the
-merged word. Reserved bits read 0 and ignore writes. ``PSLVERR`` = 1, with no state change, for:
+As in the sigma-delta front end specification, section 9.1: ``PREADY`` is always 1; ``PRDATA`` and
+``PSLVERR`` are flops loaded at the edge that ends the setup phase and cleared at the edge that ends
+the access phase (``PRDATA`` is 0 for a write); a write acts at the edge that ends the access phase,
+with the verdict of its own setup phase (the checks below are taken in the setup cycle; an access
+phase that follows no write setup phase writes nothing). Byte lanes with ``PSTRB`` 0 keep their
+bits; range checks look at the merged word. Reserved bits read 0 and ignore writes. ``PSLVERR`` = 1,
+with no state change, for:
 
 * an address outside the map, or ``PADDR[1:0]`` != 0 (read or write; PRDATA 0);
 * a write to a read-only register (ID, PARAM, ST_RESULT, FIRST_GRP, FIRST_CYC, CYCLE, STATE);
-* a write to an ST_BIT register while the self-test runs (ST_CTRL.BUSY in its setup cycle), or one that leaves a
-  field of a group *g* < G at or above that group's size.
+* a write to an ST_BIT register while the self-test runs (ST_CTRL.BUSY in its setup cycle), or
+  one that leaves a field of a group *g* < G at or above that group's size.
 
 8.2 Registers
 -------------
