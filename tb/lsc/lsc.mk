@@ -15,7 +15,9 @@ LSC_TOP_LIST    := tb/lsc/top/tests.txt
 LSC_TOP_TESTS   := $(shell sed -e 's/\#.*//' $(LSC_TOP_LIST) 2>/dev/null | awk 'NF{print $$1}')
 LSC_TOP_CFGS    := $(shell sed -e 's/\#.*//' $(LSC_TOP_LIST) 2>/dev/null | awk 'NF{print $$2}' | sort -u)
 LSC_TOP_FILES   := $(LSC_COMMON) tb/lsc/top/tb_lsc_top.sv
-LSC_TOP_SVA     := tb/checkers/lsc_apb_chk.sv tb/checkers/lsc_err_chk.sv tb/lsc/top/tb_lsc_top_sva.sv
+LSC_TOP_DEPS    := $(LSC_TOP_FILES) tb/lsc/top/tb_lsc_faults.svh
+LSC_TOP_SVA     := tb/checkers/lsc_apb_chk.sv tb/checkers/lsc_err_chk.sv tb/lsc/top/tb_lsc_top_cover.sv \
+                   tb/lsc/top/tb_lsc_top_sva.sv
 LSC_VL_FLAGS    := $(VL_TB_FLAGS) --timescale 1ns/1ps
 LSC_TOP_RUNS    := $(addprefix lsc-top-run/,$(LSC_TOP_TESTS))
 
@@ -43,10 +45,10 @@ lsc_cfg_flags = $(if $(filter wide,$(1)),+define+LSC_TB_WIDE -GDELAY=1,-GDELAY=$
 
 lsc-top-build: $(foreach c,$(LSC_TOP_CFGS),$(LSC_BUILD)/top/$(c)/sim)
 
-$(LSC_BUILD)/top/%/sim: $(LSC_RTL_SRC) $(LSC_FILELIST) $(LSC_TOP_FILES) $(LSC_TOP_SVA) tb/lsc/lsc.mk
+$(LSC_BUILD)/top/%/sim: $(LSC_RTL_SRC) $(LSC_FILELIST) $(LSC_TOP_DEPS) $(LSC_TOP_SVA) tb/lsc/lsc.mk
 	@mkdir -p $(LSC_BUILD)/top/$*
 	@echo "== verilator tb_lsc_top ($*)"
-	@$(VERILATOR) $(LSC_VL_FLAGS) -f $(LSC_FILELIST) $(call lsc_cfg_flags,$*) +define+LSC_TB_SVA \
+	@$(VERILATOR) $(LSC_VL_FLAGS) -f $(LSC_FILELIST) +incdir+tb/lsc/top $(call lsc_cfg_flags,$*) +define+LSC_TB_SVA \
 	    $(LSC_TOP_SVA) $(LSC_TOP_FILES) --top-module tb_lsc_top \
 	    -Mdir $(LSC_BUILD)/top/$*/obj -o ../sim > $(LSC_BUILD)/top/$*/build.log 2>&1 \
 	    || { tail -40 $(LSC_BUILD)/top/$*/build.log; echo "tb_lsc_top ($*): BUILD FAIL"; exit 1; }
@@ -57,7 +59,10 @@ lsc-top-tests: $(LSC_TOP_RUNS)
 # lsc-top-run/<test>: fields of tests.txt: name, configuration, plusargs (+test, +seed). Pass
 # needs exit 0 and "TEST PASSED"; a test of tests/known_failures.txt (lsc-top-<test>) that fails
 # is reported as KNOWN FAIL.
-$(LSC_TOP_RUNS): lsc-top-run/%: lsc-top-build
+# each run needs only its own configuration's build
+$(foreach t,$(LSC_TOP_TESTS),$(eval lsc-top-run/$(t): $(LSC_BUILD)/top/$(shell sed -e 's/\#.*//' \
+  $(LSC_TOP_LIST) | awk -v t=$(t) '$$1==t {print $$2}')/sim))
+$(LSC_TOP_RUNS): lsc-top-run/%:
 	@t=$*; line=$$(sed -e 's/\#.*//' $(LSC_TOP_LIST) | awk -v t=$$t '$$1==t'); \
 	cfg=$$(echo "$$line" | awk '{print $$2}'); \
 	args=$$(echo "$$line" | awk '{for (i = 3; i <= NF; i++) printf "%s ", $$i}'); \

@@ -36,6 +36,15 @@ SDF_CONTROL_WORD = re.compile(
 # Companion blocks: name -> (control units, data-word pattern inside them, control-word pattern
 # inside the other units). Each block adds its own entry.
 BLOCK_RULES = {}
+# Lockstep comparator: the error rails, self-test, register bank, reset synchronizer and pair
+# wiring are control, except their data-word moves (counter, captured count and groups, read
+# and write words, bit offsets, the delayed input and output vectors); in the delay line and
+# the trees, resets, enables, flips and the cross-check are control.
+BLOCK_RULES["lsc"] = (
+    {"lsc_err", "lsc_selftest", "lsc_regs", "lsc_rst_sync", "lsc_usp_pair"},
+    re.compile(r"(_cnt_q|_cyc_q|_cyc\b|PRDATA|_rdata|_merged|_wmask|_w1c|_w\b|st_bit|first_cyc|"
+               r"_grp_q|_in_dly|pair_in\b|_out\b|_vec)"),
+    re.compile(r"(rst_n|rsync|_en\b|_en_|_flip|_dis\b|_dis_|_sel\b)"))
 # Branch conditions of a control unit are control whatever they test.
 BRANCH = re.compile(r"^(if|else if|end else if)\b")
 

@@ -42,6 +42,7 @@ module lsc_ref_top #(
   logic [31:0] err_cyc_q;
   logic err_fault_q;
   logic [31:0] err_cnt_q;
+  logic err_dis_any;
   logic [W-1:0] st_flip_a;
   logic [W-1:0] st_flip_b;
   logic st_eval_a_q;
@@ -111,7 +112,8 @@ module lsc_ref_top #(
       .err_grp_q   (err_grp_q),
       .err_cyc_q   (err_cyc_q),
       .err_fault_q (err_fault_q),
-      .err_cnt_q   (err_cnt_q)
+      .err_cnt_q   (err_cnt_q),
+      .err_dis_any (err_dis_any)
   );
 
   lsc_ref_selftest #(
@@ -126,6 +128,7 @@ module lsc_ref_top #(
       .cmp_mis_a_q  (cmp_mis_a_q),
       .cmp_eq_b_q   (cmp_eq_b_q),
       .cmp_dis      (cmp_dis),
+      .err_dis_any  (err_dis_any),
       .st_flip_a    (st_flip_a),
       .st_flip_b    (st_flip_b),
       .st_eval_a_q  (st_eval_a_q),

@@ -117,7 +117,8 @@ module lsc_ref_err #(
     output logic [G-1:0] err_grp_q,
     output logic [ 31:0] err_cyc_q,
     output logic         err_fault_q,
-    output logic [ 31:0] err_cnt_q
+    output logic [ 31:0] err_cnt_q,
+    output logic         err_dis_any
 );
   logic act_b_q;
   logic [G-1:0] mis_eff;
@@ -137,9 +138,11 @@ module lsc_ref_err #(
     any_a = |hit_a;
     all_ok_b = &ok_b;
     mismatch = any_a | ~all_ok_b;
-    fault_now = ((|cmp_dis) && !st_eval_a_q && !st_eval_b_q) || (any_a == all_ok_b) ||
+    err_dis_any = |cmp_dis;
+    fault_now = (err_dis_any && !st_eval_a_q && !st_eval_b_q) || (any_a == all_ok_b) ||
         (regs_en == regs_en_n) || (|(regs_gmask ~^ regs_gmask_n));
-    out_fault = (err_p_q == err_n_q);
+    // the output pair is no code word, or the mismatch pulse disagrees with it
+    out_fault = (err_p_q == err_n_q) || (err_mis_q != (err_p_q | ~err_n_q));
   end
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -182,6 +185,7 @@ module lsc_ref_selftest #(
     input  logic [  G-1:0] cmp_mis_a_q,
     input  logic [  G-1:0] cmp_eq_b_q,
     input  logic [  G-1:0] cmp_dis,
+    input  logic           err_dis_any,
     output logic [  W-1:0] st_flip_a,
     output logic [  W-1:0] st_flip_b,
     output logic           st_eval_a_q,
@@ -218,8 +222,8 @@ module lsc_ref_selftest #(
       seq_q <= {seq_q[2:0], regs_st_start};
       if (regs_st_start) st_busy_q <= 1'b1;
       else if (seq_q[2]) st_busy_q <= 1'b0;
-      if (seq_q[1]) pass_a_q <= cmp_mis_a_q & cmp_dis;
-      if (seq_q[2]) st_fail_q <= ~(pass_a_q & ~cmp_eq_b_q & cmp_dis);
+      if (seq_q[1]) pass_a_q <= cmp_mis_a_q & cmp_dis & {G{err_dis_any}};
+      if (seq_q[2]) st_fail_q <= ~(pass_a_q & ~cmp_eq_b_q & cmp_dis & {G{err_dis_any}});
     end
   end
 endmodule

@@ -5,8 +5,13 @@
 // classifies each flip: detected (comparator error, with its latency), masked (no output ever
 // differed) or undetected. +flips=N +first=M +seed=S +case=DIR; one line per flip and a summary.
 `timescale 1ns / 1ps
-module tb_lsc_campaign;
+module tb_lsc_campaign #(
+    parameter integer DELAY = 2
+);
+  `include "lsc_defs.vh"
   `include "lsc_tb_pair_hier.svh"
+`define LSC_MAIN tb_lsc_campaign.u_pair.u_main
+`define LSC_SHADOW tb_lsc_campaign.u_pair.u_shadow
 
   localparam integer MAX_IMAGE = 16384;
   localparam integer MAX_FRAME_WORDS = 8 * 64 * 16;
@@ -79,9 +84,121 @@ module tb_lsc_campaign;
   logic [3:0] m_axi_bid;
   logic m_axi_bvalid;
   logic m_axi_bready;
-  logic lsc_fatal;  // the comparator's detection output (fatal or error pair)
+  logic [31:0] cfg_prog_base;
+  logic [31:0] cfg_in_base;
+  logic [31:0] cfg_out_base;
+  logic [31:0] cfg_frame_stride;
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic [11:0] paddr;
+  logic [31:0] pwdata;
+  logic [3:0] pstrb;
+  logic [2:0] pprot;
+  logic [31:0] prdata;
+  logic pready;
+  logic pslverr;
+  logic lsc_err_p;
+  logic lsc_err_n;
+  logic lsc_fatal;
+  logic lsc_irq;
+  logic lsc_detect;  // what the comparator shows: fatal, or the pair not (0, 1)
 
-  `include "lsc_tb_pair_inst.svh"
+  assign cfg_prog_base = PROG_BASE;
+  assign cfg_in_base = IN_BASE;
+  assign cfg_out_base = OUT_BASE;
+  assign cfg_frame_stride = STRIDE;
+  assign lsc_detect = lsc_fatal || lsc_err_p || !lsc_err_n;
+
+  lsc_usp_pair #(
+      .DELAY(DELAY)
+  ) u_pair (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .enable          (enable),
+      .frame_tick      (frame_tick),
+      .cfg_prog_base   (cfg_prog_base),
+      .cfg_in_base     (cfg_in_base),
+      .cfg_out_base    (cfg_out_base),
+      .cfg_frame_stride(cfg_frame_stride),
+      .cfg_channels    (cfg_channels),
+      .result_valid    (result_valid),
+      .result_frame_bad(result_frame_bad),
+      .result_channel  (result_channel),
+      .result_sat      (result_sat),
+      .status_ready    (status_ready),
+      .status_busy     (status_busy),
+      .status_err_code (status_err_code),
+      .status_err_index(status_err_index),
+      .status_overrun  (status_overrun),
+      .status_sat      (status_sat),
+      .status_wr_err   (status_wr_err),
+      .status_rd_fault (status_rd_fault),
+      .m_axi_araddr    (m_axi_araddr),
+      .m_axi_arlen     (m_axi_arlen),
+      .m_axi_arsize    (m_axi_arsize),
+      .m_axi_arburst   (m_axi_arburst),
+      .m_axi_arid      (m_axi_arid),
+      .m_axi_arlock    (m_axi_arlock),
+      .m_axi_arcache   (m_axi_arcache),
+      .m_axi_arprot    (m_axi_arprot),
+      .m_axi_arvalid   (m_axi_arvalid),
+      .m_axi_arready   (m_axi_arready),
+      .m_axi_rdata     (m_axi_rdata),
+      .m_axi_rresp     (m_axi_rresp),
+      .m_axi_rid       (m_axi_rid),
+      .m_axi_rlast     (m_axi_rlast),
+      .m_axi_rvalid    (m_axi_rvalid),
+      .m_axi_rready    (m_axi_rready),
+      .m_axi_awaddr    (m_axi_awaddr),
+      .m_axi_awlen     (m_axi_awlen),
+      .m_axi_awsize    (m_axi_awsize),
+      .m_axi_awburst   (m_axi_awburst),
+      .m_axi_awid      (m_axi_awid),
+      .m_axi_awlock    (m_axi_awlock),
+      .m_axi_awcache   (m_axi_awcache),
+      .m_axi_awprot    (m_axi_awprot),
+      .m_axi_awvalid   (m_axi_awvalid),
+      .m_axi_awready   (m_axi_awready),
+      .m_axi_wdata     (m_axi_wdata),
+      .m_axi_wstrb     (m_axi_wstrb),
+      .m_axi_wlast     (m_axi_wlast),
+      .m_axi_wvalid    (m_axi_wvalid),
+      .m_axi_wready    (m_axi_wready),
+      .m_axi_bresp     (m_axi_bresp),
+      .m_axi_bid       (m_axi_bid),
+      .m_axi_bvalid    (m_axi_bvalid),
+      .m_axi_bready    (m_axi_bready),
+      .PSEL            (psel),
+      .PENABLE         (penable),
+      .PWRITE          (pwrite),
+      .PADDR           (paddr),
+      .PWDATA          (pwdata),
+      .PSTRB           (pstrb),
+      .PPROT           (pprot),
+      .PRDATA          (prdata),
+      .PREADY          (pready),
+      .PSLVERR         (pslverr),
+      .lsc_err_p       (lsc_err_p),
+      .lsc_err_n       (lsc_err_n),
+      .lsc_fatal       (lsc_fatal),
+      .lsc_irq         (lsc_irq)
+  );
+
+  lsc_tb_apb u_apb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .psel   (psel),
+      .penable(penable),
+      .pwrite (pwrite),
+      .paddr  (paddr),
+      .pwdata (pwdata),
+      .pstrb  (pstrb),
+      .pprot  (pprot),
+      .prdata (prdata),
+      .pready (pready),
+      .pslverr(pslverr)
+  );
 
   lsc_tb_mem u_mem (
       .clk          (clk),
@@ -119,12 +236,9 @@ module tb_lsc_campaign;
   integer first_diff;  // rel_cycle of the first differing compare, -1 if none
   integer diff_cycles;
   integer fatal_at;  // rel_cycle at which the comparator's detection output rose, -1 if none
-  integer delay_cycles;
   logic watch_on;
 
-  always_comb begin
-    main_late = (delay_cycles == 0) ? main_out : main_hist[delay_cycles-1];
-  end
+  assign main_late = (DELAY == 0) ? main_out : main_hist[(DELAY==0)?0:DELAY-1];
 
   always @(posedge clk) begin
     integer k;
@@ -135,7 +249,7 @@ module tb_lsc_campaign;
         if (first_diff < 0) first_diff <= rel_cycle;
         diff_cycles <= diff_cycles + 1;
       end
-      if (lsc_fatal && fatal_at < 0) fatal_at <= rel_cycle;
+      if (lsc_detect && fatal_at < 0) fatal_at <= rel_cycle;
     end
   end
 
@@ -235,7 +349,9 @@ module tb_lsc_campaign;
   integer n_side[0:1];
   integer n_class[0:NUM_CLASSES-1];
   integer n_class_det[0:NUM_CLASSES-1];
-  integer lat_hist[0:MAX_LAT];
+  integer lat_hist[0:1][0:MAX_LAT];  // per flipped side: edges from its first differing output
+  integer n_side_det[0:1];
+  integer n_late;  // detections not at the specification's edge
   integer lat_min;
   integer lat_max;
   // targets equal in both engines at the end of the golden run (reset control state); a masked
@@ -337,6 +453,7 @@ module tb_lsc_campaign;
                           input integer flip_bit_idx, input integer flip_cycle,
                           output integer ready_at);
     integer tick_n;
+    logic apb_err;
     logic [511:0] val_pre;
     logic [511:0] val_post;
     place_memory(run);
@@ -347,7 +464,10 @@ module tb_lsc_campaign;
     #3 rst_n = 1'b0;
     cycles(4);
     #2 rst_n = 1'b1;
-    `LSC_PAIR_AFTER_RESET
+    // comparison on before the engine starts
+    while (!u_pair.u_lsc.rsync_rst_n) @(posedge clk);
+    u_apb.write(LSC_A_CTRL, 32'd1, apb_err);
+    if (apb_err) $fatal(1, "tb_lsc_campaign: CTRL write refused");
     first_diff = -1;
     diff_cycles = 0;
     fatal_at = -1;
@@ -393,10 +513,18 @@ module tb_lsc_campaign;
       if (golden_equal[i] && target_value(0, i) !== target_value(1, i)) residual = 1'b1;
     if (first_diff >= 0 && fatal_at >= 0) begin
       what = "detected";
-      lat = fatal_at - first_diff;
+      // The bench sees a differing sample at its sample edge s, one edge after the outputs
+      // changed, and the error outputs one edge after they changed at s + LSC_DET_LAT. From
+      // the flipped engine's first differing output: DELAY more for the main engine.
+      lat = fatal_at - first_diff + ((side == 0) ? DELAY : 0);
+      if (fatal_at - first_diff != LSC_DET_LAT + 1) begin
+        what = "LATE";
+        n_late = n_late + 1;
+      end
       n_detected = n_detected + 1;
+      n_side_det[side] = n_side_det[side] + 1;
       n_class_det[cls] = n_class_det[cls] + 1;
-      lat_hist[(lat > MAX_LAT) ? MAX_LAT : (lat < 0 ? 0 : lat)] += 1;
+      lat_hist[side][(lat > MAX_LAT) ? MAX_LAT : (lat < 0 ? 0 : lat)] += 1;
       if (lat < lat_min) lat_min = lat;
       if (lat > lat_max) lat_max = lat;
     end else if (first_diff < 0 && fatal_at < 0) begin
@@ -414,6 +542,13 @@ module tb_lsc_campaign;
              flip_n, side == 0 ? "main" : "shadow", target_names[idx], bit_idx, cls, at, what,
              first_diff, fatal_at, lat);
   endtask
+
+  // Random power-up state: checkers bound into the comparator (coverage build) start once its
+  // reset has been applied.
+  initial begin
+    $assertoff(0, u_pair.u_lsc);
+    #41 $asserton(0, u_pair.u_lsc);
+  end
 
   // ------------------------------------------------------------ main
   initial begin
@@ -441,7 +576,6 @@ module tb_lsc_campaign;
     flips = arg_int("flips", 100);
     first_flip = arg_int("first", 0);
     frames_per_run = arg_int("frames", 4);
-    delay_cycles = arg_int("delay", 2);
     max_cycles = arg_int("max_cycles", 4000000);
     n_detected = 0;
     n_masked = 0;
@@ -452,7 +586,13 @@ module tb_lsc_campaign;
     n_side[1] = 0;
     lat_min = 1 << 30;
     lat_max = -1;
-    for (i = 0; i <= MAX_LAT; i = i + 1) lat_hist[i] = 0;
+    for (i = 0; i <= MAX_LAT; i = i + 1) begin
+      lat_hist[0][i] = 0;
+      lat_hist[1][i] = 0;
+    end
+    n_side_det[0] = 0;
+    n_side_det[1] = 0;
+    n_late = 0;
     for (i = 0; i < NUM_CLASSES; i = i + 1) begin
       n_class[i] = 0;
       n_class_det[i] = 0;
@@ -465,9 +605,8 @@ module tb_lsc_campaign;
     end
     read_case();
     cfg_channels = case_channels[3:0];
-    `LSC_PAIR_CONFIG
     // the golden run: no flip, no difference, no error; it fixes the tick schedule
-    enable_at = 8;
+    enable_at = 16;
     first_tick = 20000;
     period = case_latency + 40;
     stop_at = 3000;
@@ -486,8 +625,7 @@ module tb_lsc_campaign;
     if (`LSC_MAIN.u_ctrl.ctrl_st_q != 3'd0 || u_mem.bursts_wr < frames_per_run)
       $fatal(1, "tb_lsc_campaign: golden run wrote %0d spectra", u_mem.bursts_wr);
     $display("tb_lsc_campaign: %s, %0d channels, L %0d, DELAY %0d, ready at %0d, %0d frames, %0d cycles a run",
-             case_dir, case_channels, case_latency, delay_cycles, golden_ready, frames_per_run,
-             end_at);
+             case_dir, case_channels, case_latency, DELAY, golden_ready, frames_per_run, end_at);
     for (f = first_flip; f < first_flip + flips; f = f + 1) begin
       rng_q = 32'h2545_F491 ^ (seed * 32'd1_000_003) ^ (f * 32'd7919);
       for (i = 0; i < 4; i = i + 1) void'(draw(2));
@@ -503,24 +641,34 @@ module tb_lsc_campaign;
         end
       end
       bit_idx = draw(target_width(idx));
-      // from enable to the start of the last frame: a flip has a frame after it to show in
-      at = enable_at + draw(first_tick + (frames_per_run - 1) * period - enable_at);
+      // half in the load (enable to the first tick), half in the frames up to the start of
+      // the last one, so that a flip has a frame after it to show in
+      if (draw(2) == 0) at = enable_at + draw(first_tick - enable_at);
+      else at = first_tick + draw((frames_per_run - 1) * period);
       run_once(f, side, idx, bit_idx, at, ready_at);
       classify(f, side, idx, bit_idx, at);
       if (total_cycles > max_cycles) $fatal(1, "tb_lsc_campaign: watchdog, %0d cycles", total_cycles);
     end
     $display("CAMPAIGN flips %0d detected %0d masked %0d undetected %0d spurious %0d latent %0d",
              flips, n_detected, n_masked, n_undetected, n_spurious, n_latent);
-    $display("CAMPAIGN sides main %0d shadow %0d", n_side[0], n_side[1]);
+    $display("CAMPAIGN side main flips %0d detected %0d", n_side[0], n_side_det[0]);
+    $display("CAMPAIGN side shadow flips %0d detected %0d", n_side[1], n_side_det[1]);
     for (i = 0; i < NUM_CLASSES; i = i + 1)
       $display("CAMPAIGN class %0d flips %0d detected %0d", i, n_class[i], n_class_det[i]);
-    for (i = 0; i <= MAX_LAT; i = i + 1)
-      if (lat_hist[i] != 0) $display("CAMPAIGN latency %0d count %0d", i, lat_hist[i]);
-    $display("CAMPAIGN cycles %0d", total_cycles);
-    if (n_undetected == 0 && n_spurious == 0 && n_detected + n_masked == flips)
+    for (i = 0; i <= MAX_LAT; i = i + 1) begin
+      if (lat_hist[0][i] != 0)
+        $display("CAMPAIGN latency main-flip %0d count %0d", i, lat_hist[0][i]);
+      if (lat_hist[1][i] != 0)
+        $display("CAMPAIGN latency shadow-flip %0d count %0d", i, lat_hist[1][i]);
+    end
+    $display("CAMPAIGN cycles %0d, %0d detections off the specification's edge", total_cycles,
+             n_late);
+    if (n_undetected == 0 && n_spurious == 0 && n_late == 0 && n_detected + n_masked == flips)
       $display("TEST PASSED: campaign %s flips %0d..%0d", case_dir, first_flip,
                first_flip + flips - 1);
-    else $display("tb_lsc_campaign: FAIL, %0d undetected, %0d spurious", n_undetected, n_spurious);
+    else
+      $display("tb_lsc_campaign: FAIL, %0d undetected, %0d spurious, %0d late", n_undetected,
+               n_spurious, n_late);
     $finish;
   end
 

@@ -596,6 +596,8 @@ module tb_lsc_top #(
     cycles(4);
   endtask
 
+  `include "tb_lsc_faults.svh"
+
   // ------------------------------------------------------------ main
   initial begin
     edge_n = 0;
@@ -613,9 +615,17 @@ module tb_lsc_top #(
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 400000;
     void'($urandom(seed));
     u_apb.reseed(seed);
+    // Random power-up state: flops behind a synchronizer that powers up low reset at the first
+    // edge, not at the reset edge; the checkers start after it.
+`ifdef LSC_TB_SVA
+    $assertoff(0, tb_lsc_top.u_dut);
+`endif
     #1 rst_n = 1'b0;
     cycles(2);
     #1;
+`ifdef LSC_TB_SVA
+    $asserton(0, tb_lsc_top.u_dut);
+`endif
     compare_on = 1'b1;
     check({prdata, pslverr, lsc_err_p, lsc_fatal, lsc_irq} == 0 && pready && lsc_err_n,
           "outputs not at their reset values in reset");
@@ -632,6 +642,7 @@ module tb_lsc_top #(
       "selftest_mis": scen_selftest(1'b1);
       "reset": scen_reset();
       "apb": scen_apb();
+      "faults": scen_faults();
       default: $fatal(1, "tb_lsc_top: unknown test %s", test_name);
     endcase
     cycles(10);

@@ -21,6 +21,7 @@ module tb_lsc_err;
   logic dut_act, dut_p, dut_n, dut_fatal, dut_mis, dut_fault;
   logic [G-1:0] dut_grp;
   logic [31:0] dut_cyc, dut_cnt;
+  logic dut_dis_any, ref_dis_any;
   logic ref_act, ref_p, ref_n, ref_fatal, ref_mis, ref_fault;
   logic [G-1:0] ref_grp;
   logic [31:0] ref_cyc, ref_cnt;
@@ -53,7 +54,8 @@ module tb_lsc_err;
       .err_grp_q   (dut_grp),
       .err_cyc_q   (dut_cyc),
       .err_fault_q (dut_fault),
-      .err_cnt_q   (dut_cnt)
+      .err_cnt_q   (dut_cnt),
+      .err_dis_any (dut_dis_any)
   );
   lsc_ref_err #(
       .G(G)
@@ -78,7 +80,8 @@ module tb_lsc_err;
       .err_grp_q   (ref_grp),
       .err_cyc_q   (ref_cyc),
       .err_fault_q (ref_fault),
-      .err_cnt_q   (ref_cnt)
+      .err_cnt_q   (ref_cnt),
+      .err_dis_any (ref_dis_any)
   );
 
   function automatic logic near(input logic [31:0] a, input logic [31:0] b);
@@ -95,6 +98,7 @@ module tb_lsc_err;
           $sformatf("act/p/n/fatal/mis/grp/fault %b %b %b %b %b %b %b, model %b %b %b %b %b %b %b",
                     dut_act, dut_p, dut_n, dut_fatal, dut_mis, dut_grp, dut_fault, ref_act,
                     ref_p, ref_n, ref_fatal, ref_mis, ref_grp, ref_fault));
+    check(dut_dis_any === ref_dis_any, "err_dis_any differs from the model");
     if (dut_mis) check(dut_cyc === ref_cyc, $sformatf("err_cyc_q %0d, model %0d", dut_cyc, ref_cyc));
     check(near(dut_cnt, ref_cnt), $sformatf("err_cnt_q %0d, model %0d", dut_cnt, ref_cnt));
     faults_seen += dut_fault;

@@ -17,7 +17,12 @@ module tb_lsc_selftest;
   logic [G2-1:0] dut_fail2, ref_fail2;
   logic [4:0] dut_ctl1, ref_ctl1, dut_ctl2, ref_ctl2;  // eval_a, eval_b, busy, done, 0
 
+  logic dis_any_bad;  // the OR input of the self-test disagrees with the groups now and then
+  logic dis_any1;
+  logic dis_any2;
   assign dis = ~(mis_a ^ eq_b);
+  assign dis_any1 = (|dis[G1-1:0]) ^ dis_any_bad;
+  assign dis_any2 = (|dis) ^ dis_any_bad;
 
   lsc_selftest #(
       .W(W1),
@@ -31,6 +36,7 @@ module tb_lsc_selftest;
       .cmp_mis_a_q  (mis_a[G1-1:0]),
       .cmp_eq_b_q   (eq_b[G1-1:0]),
       .cmp_dis      (dis[G1-1:0]),
+      .err_dis_any  (dis_any1),
       .st_flip_a    (dut_fa1),
       .st_flip_b    (dut_fb1),
       .st_eval_a_q  (dut_ctl1[4]),
@@ -51,6 +57,7 @@ module tb_lsc_selftest;
       .cmp_mis_a_q  (mis_a[G1-1:0]),
       .cmp_eq_b_q   (eq_b[G1-1:0]),
       .cmp_dis      (dis[G1-1:0]),
+      .err_dis_any  (dis_any1),
       .st_flip_a    (ref_fa1),
       .st_flip_b    (ref_fb1),
       .st_eval_a_q  (ref_ctl1[4]),
@@ -71,6 +78,7 @@ module tb_lsc_selftest;
       .cmp_mis_a_q  (mis_a),
       .cmp_eq_b_q   (eq_b),
       .cmp_dis      (dis),
+      .err_dis_any  (dis_any2),
       .st_flip_a    (dut_fa2),
       .st_flip_b    (dut_fb2),
       .st_eval_a_q  (dut_ctl2[4]),
@@ -91,6 +99,7 @@ module tb_lsc_selftest;
       .cmp_mis_a_q  (mis_a),
       .cmp_eq_b_q   (eq_b),
       .cmp_dis      (dis),
+      .err_dis_any  (dis_any2),
       .st_flip_a    (ref_fa2),
       .st_flip_b    (ref_fb2),
       .st_eval_a_q  (ref_ctl2[4]),
@@ -128,6 +137,7 @@ module tb_lsc_selftest;
         eq_b[g]  <= 1'($urandom);
       end
     end
+    dis_any_bad <= ($urandom % 20) == 0;
     // start only while the model is idle; offsets stay between starts
     start <= 1'b0;
     if (!ref_ctl2[2] && !start && rst_n && ($urandom % 6) == 0) begin
@@ -147,6 +157,7 @@ module tb_lsc_selftest;
     fails = 0;
     pass_pct = 90;
     start = 1'b0;
+    dis_any_bad = 1'b0;
     st_bit = '0;
     mis_a = '0;
     eq_b = '1;

@@ -1,0 +1,9 @@
+// Concurrent-SVA twin, run in Verilator, of formal/lsc_selftest_props.sv: the proof's wiring
+// (formal/lsc_core.svh) with random vectors, the shadow equal to the delayed main,, compare enables, masks and
+// legal self-tests; the twin's assertions, the wiring's assumptions and lemma checked every cycle.
+`timescale 1ns / 1ps
+module tb_lsc_formal_sva_selftest;
+  `include "lsc_unit_common.svh"
+  localparam integer PROPS = 2;
+  `include "lsc_formal_sva_bench.svh"
+endmodule
