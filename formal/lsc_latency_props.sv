@@ -3,14 +3,14 @@
 // group enabled in the cycle after s sets lsc_fatal and the error pair to (1, 0) at s + 1
 // (LSC_DET_LAT), whatever the self-test does. Twin: tb/checkers/lsc_latency_formal_sva.sv.
 module lsc_latency_props (
-    input logic         clk,
-    input logic         rst_n,
-    input logic [  5:0] lsc_main,
-    input logic [  5:0] lsc_shadow,
-    input logic         lsc_cmp_en,
-    input logic         regs_en,
-    input logic [  2:0] regs_gmask,
-    input logic         regs_st_start,
+    input logic           clk,
+    input logic           rst_n,
+    input logic [    5:0] lsc_main,
+    input logic [    5:0] lsc_shadow,
+    input logic           lsc_cmp_en,
+    input logic           regs_en,
+    input logic [    2:0] regs_gmask,
+    input logic           regs_st_start,
     input logic [8*3-1:0] regs_st_bit
 );
   `include "lsc_core.svh"

@@ -3,13 +3,13 @@
 // with any in-range bit offsets never raise lsc_fatal, never move the error pair off (0, 1) and
 // always end with every group passing. Twin: tb/checkers/lsc_selftest_formal_sva.sv.
 module lsc_selftest_props (
-    input logic         clk,
-    input logic         rst_n,
-    input logic [  5:0] lsc_main,
-    input logic         lsc_cmp_en,
-    input logic         regs_en,
-    input logic [  2:0] regs_gmask,
-    input logic         regs_st_start,
+    input logic           clk,
+    input logic           rst_n,
+    input logic [    5:0] lsc_main,
+    input logic           lsc_cmp_en,
+    input logic           regs_en,
+    input logic [    2:0] regs_gmask,
+    input logic           regs_st_start,
     input logic [8*3-1:0] regs_st_bit
 );
   logic [5:0] lsc_shadow;

@@ -3,14 +3,14 @@
 // is always a code word and no comparator fault is ever reported; a mismatch shown on the pair
 // always comes with lsc_fatal. Twin: tb/checkers/lsc_tworail_formal_sva.sv.
 module lsc_tworail_props (
-    input logic         clk,
-    input logic         rst_n,
-    input logic [  5:0] lsc_main,
-    input logic [  5:0] lsc_shadow,
-    input logic         lsc_cmp_en,
-    input logic         regs_en,
-    input logic [  2:0] regs_gmask,
-    input logic         regs_st_start,
+    input logic           clk,
+    input logic           rst_n,
+    input logic [    5:0] lsc_main,
+    input logic [    5:0] lsc_shadow,
+    input logic           lsc_cmp_en,
+    input logic           regs_en,
+    input logic [    2:0] regs_gmask,
+    input logic           regs_st_start,
     input logic [8*3-1:0] regs_st_bit
 );
   `include "lsc_core.svh"

@@ -26,8 +26,9 @@ module lsc_err_chk (
   else $error("lsc_err_chk: lsc_fatal fell without a reset");
 
   a_fatal_cause :
-  assert property (@(posedge clk) disable iff (!rsync_rst_n)
-                   $rose(lsc_fatal) |-> (lsc_err_p && !lsc_err_n) || err_fault_q || err_mis_q)
+  assert property (@(posedge clk) disable iff (!rsync_rst_n) $rose(
+      lsc_fatal
+  ) |-> (lsc_err_p && !lsc_err_n) || err_fault_q || err_mis_q)
   else $error("lsc_err_chk: lsc_fatal rose without a mismatch or a fault");
 
   a_mismatch_fatal :

@@ -8,8 +8,8 @@ module lsc_formal_sva #(
 ) (
     input logic         clk,
     input logic         rsync_rst_n,
-    input logic         sample_act,    // lsc_cmp_en && CTRL.EN in the sample's cycle
-    input logic [G-1:0] sample_diff,   // groups where shadow != main delayed, same cycle
+    input logic         sample_act,   // lsc_cmp_en && CTRL.EN in the sample's cycle
+    input logic [G-1:0] sample_diff,  // groups where shadow != main delayed, same cycle
     input logic [G-1:0] regs_gmask,
     input logic         err_p_q,
     input logic         err_n_q,
@@ -21,10 +21,15 @@ module lsc_formal_sva #(
 );
   if (PROPS == 0) begin : g_latency
     a_latency :
-    assert property (@(posedge clk) disable iff (!rsync_rst_n)
-                     $past(rsync_rst_n, 2) && $past(sample_act, 2) &&
-                     (|($past(sample_diff, 2) & $past(regs_gmask, 1))) |->
-                     err_fatal_q && err_p_q && !err_n_q)
+    assert property (@(posedge clk) disable iff (!rsync_rst_n) $past(
+        rsync_rst_n, 2
+    ) && $past(
+        sample_act, 2
+    ) && (|($past(
+        sample_diff, 2
+    ) & $past(
+        regs_gmask, 1
+    ))) |-> err_fatal_q && err_p_q && !err_n_q)
     else $error("lsc_formal_sva: mismatch not on the pair and fatal at s + 1");
     a_fatal_holds :
     assert property (@(posedge clk) disable iff (!rsync_rst_n) err_fatal_q |=> err_fatal_q)

@@ -44,7 +44,7 @@ module lsc_ref_delay #(
       for (k = 1; k < 5; k = k + 1) stage_q[k] <= stage_q[k-1];
     end
   end
-  assign dly_out = (DELAY == 0) ? dly_in : stage_q[(DELAY==0)?0:DELAY-1];
+  assign dly_out = (DELAY == 0) ? dly_in : stage_q[(DELAY==0)?0 : DELAY-1];
 endmodule
 
 // ------------------------------------------------------------------ both trees and the cross-check
@@ -194,7 +194,7 @@ module lsc_ref_selftest #(
     output logic           st_done_q,
     output logic [  G-1:0] st_fail_q
 );
-  logic [3:0] seq_q;  // step w + 1 .. w + 4
+  logic [  3:0] seq_q;  // step w + 1 .. w + 4
   logic [G-1:0] pass_a_q;
   logic [W-1:0] sel;
   always_comb begin
@@ -207,11 +207,11 @@ module lsc_ref_selftest #(
       first = int'(GROUP_END[16*g+:16]) + 1;
     end
   end
-  assign st_flip_a = seq_q[0] ? sel : '0;
-  assign st_flip_b = seq_q[1] ? sel : '0;
+  assign st_flip_a   = seq_q[0] ? sel : '0;
+  assign st_flip_b   = seq_q[1] ? sel : '0;
   assign st_eval_a_q = seq_q[1];
   assign st_eval_b_q = seq_q[2];
-  assign st_done_q = seq_q[3];
+  assign st_done_q   = seq_q[3];
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seq_q <= 4'd0;
@@ -223,7 +223,7 @@ module lsc_ref_selftest #(
       if (regs_st_start) st_busy_q <= 1'b1;
       else if (seq_q[2]) st_busy_q <= 1'b0;
       if (seq_q[1]) pass_a_q <= cmp_mis_a_q & cmp_dis & {G{err_dis_any}};
-      if (seq_q[2]) st_fail_q <= ~(pass_a_q & ~cmp_eq_b_q & cmp_dis & {G{err_dis_any}});
+      if (seq_q[2]) st_fail_q <= ~(pass_a_q & ~cmp_eq_b_q & cmp_dis &{G{err_dis_any}});
     end
   end
 endmodule
@@ -304,7 +304,7 @@ module lsc_ref_regs #(
     reg_value = 32'd0;
     if (addr >= LSC_A_ST_BIT0) begin
       for (k = 0; k < 4; k = k + 1)
-        if (4 * st_reg(addr) + k < G) reg_value[8*k+:8] = regs_st_bit[8*(4*st_reg(addr)+k)+:8];
+      if (4 * st_reg(addr) + k < G) reg_value[8*k+:8] = regs_st_bit[8*(4*st_reg(addr)+k)+:8];
     end else begin
       case (addr)
         LSC_A_ID: reg_value = LSC_ID_VALUE;
@@ -341,8 +341,8 @@ module lsc_ref_regs #(
       if (busy) xfer_err = 1'b1;
       merged = (reg_value(addr) & ~strb_mask(strb)) | (wdata & strb_mask(strb));
       for (k = 0; k < 4; k = k + 1)
-        if (4 * st_reg(addr) + k < G && int'(merged[8*k+:8]) >= grp_size(4 * st_reg(addr) + k))
-          xfer_err = 1'b1;
+      if (4 * st_reg(addr) + k < G && int'(merged[8*k+:8]) >= grp_size(4 * st_reg(addr) + k))
+        xfer_err = 1'b1;
     end
   endfunction
 
@@ -376,14 +376,14 @@ module lsc_ref_regs #(
       merged = 32'd0;
       if (psel && !penable) begin
         pend_err_q <= xfer_err(pwrite, paddr, pwdata, pstrb);
-        pslverr_q <= xfer_err(pwrite, paddr, pwdata, pstrb);
-        prdata_q <= (pwrite || xfer_err(pwrite, paddr, pwdata, pstrb)) ? 32'd0 : reg_value(paddr);
+        pslverr_q  <= xfer_err(pwrite, paddr, pwdata, pstrb);
+        prdata_q   <= (pwrite || xfer_err(pwrite, paddr, pwdata, pstrb)) ? 32'd0 : reg_value(paddr);
       end else if (psel && penable) begin
         pslverr_q <= 1'b0;
-        prdata_q <= 32'd0;
+        prdata_q  <= 32'd0;
         acc_wr = pwrite && !pend_err_q;
         merged = (reg_value(paddr) & ~strb_mask(pstrb)) | (pwdata & strb_mask(pstrb));
-        ones = pwdata & strb_mask(pstrb);
+        ones   = pwdata & strb_mask(pstrb);
       end
       regs_st_start <= acc_wr && paddr == LSC_A_ST_CTRL && merged[LSC_F_ST_START] && !busy;
       if (acc_wr) begin
@@ -398,12 +398,12 @@ module lsc_ref_regs #(
         if (paddr == LSC_A_IRQ_EN) irq_en_q <= merged[3:0];
         if (paddr >= LSC_A_ST_BIT0)
           for (k = 0; k < 4; k = k + 1)
-            if (4 * st_reg(paddr) + k < G) regs_st_bit[8*(4*st_reg(paddr)+k)+:8] <= merged[8*k+:8];
+          if (4 * st_reg(paddr) + k < G) regs_st_bit[8*(4*st_reg(paddr)+k)+:8] <= merged[8*k+:8];
       end
       st_clr = (acc_wr && paddr == LSC_A_STATUS) ? ones[3:0] : 4'd0;
       gs_clr = (acc_wr && paddr == LSC_A_GSTICKY) ? ones[G-1:0] : '0;
       st_set = {st_done_q && (|st_fail_q), st_done_q, err_fault_q, err_mis_q};
-      status_q <= (status_q & ~st_clr) | st_set;
+      status_q  <= (status_q & ~st_clr) | st_set;
       gsticky_q <= (gsticky_q & ~gs_clr) | (err_mis_q ? err_grp_q : '0);
       if (err_mis_q && (!status_q[LSC_F_MISMATCH] || st_clr[LSC_F_MISMATCH])) begin
         first_grp_q <= err_grp_q;

@@ -22,6 +22,8 @@ module lsc_tb_apb #(
 );
   integer idle_max;  // idle cycles drawn in 0..idle_max before a transfer
   logic b2b_next;  // set by the caller: the next transfer follows this one without idle cycle
+  logic held;  // a back-to-back transfer ended at the last rising edge
+  logic claim;  // the next transfer has taken the bus
   integer transfers;
   integer slverrs;
   logic [31:0] rng_q;
@@ -48,6 +50,8 @@ module lsc_tb_apb #(
     pprot = 3'd0;
     idle_max = 2;
     b2b_next = 1'b0;
+    held = 1'b0;
+    claim = 1'b0;
     transfers = 0;
     slverrs = 0;
     reseed(1);
@@ -63,10 +67,17 @@ module lsc_tb_apb #(
     logic   keep;
     keep = b2b_next;
     b2b_next = 1'b0;
-    // after a back-to-back transfer PSEL is still high: the setup phase starts at once
-    idle = psel ? 0 : draw(idle_max + 1);
-    repeat (idle) @(negedge clk);
-    if (!psel) @(negedge clk);
+    if (held) begin
+      // right behind a back-to-back transfer: its setup phase at the next falling edge
+      claim = 1'b1;
+      @(negedge clk);
+      claim = 1'b0;
+      held  = 1'b0;
+    end else begin
+      idle = draw(idle_max + 1);
+      repeat (idle) @(negedge clk);
+      @(negedge clk);
+    end
     psel = 1'b1;
     penable = 1'b0;
     pwrite = is_write;
@@ -87,11 +98,11 @@ module lsc_tb_apb #(
     err = pslverr;
     transfers = transfers + 1;
     if (err) slverrs = slverrs + 1;
-    @(negedge clk);
     if (keep) begin
-      // setup phase of the next transfer right after this access phase
-      penable = 1'b0;
+      // the next transfer, called at once, takes the bus at the falling edge
+      held = 1'b1;
     end else begin
+      @(negedge clk);
       psel = 1'b0;
       penable = 1'b0;
       pwrite = 1'b0;
@@ -99,14 +110,23 @@ module lsc_tb_apb #(
     end
   endtask
 
-  task automatic write(input logic [ADDR_W-1:0] addr, input logic [31:0] wdata,
-                       output logic err);
+  // A back-to-back transfer that no call follows: the bus goes idle at the falling edge.
+  always @(negedge clk) begin
+    if (held && !claim) begin
+      held = 1'b0;
+      psel = 1'b0;
+      penable = 1'b0;
+      pwrite = 1'b0;
+      pstrb = 4'd0;
+    end
+  end
+
+  task automatic write(input logic [ADDR_W-1:0] addr, input logic [31:0] wdata, output logic err);
     logic [31:0] unused_rdata;
     transfer(1'b1, addr, wdata, 4'hF, unused_rdata, err);
   endtask
 
-  task automatic read(input logic [ADDR_W-1:0] addr, output logic [31:0] rdata,
-                      output logic err);
+  task automatic read(input logic [ADDR_W-1:0] addr, output logic [31:0] rdata, output logic err);
     transfer(1'b0, addr, 32'd0, 4'h0, rdata, err);
   endtask
 

@@ -66,7 +66,8 @@ module lsc_tb_pair_dut #(
     input  logic [ 3:0] m_axi_bid,
     input  logic        m_axi_bvalid,
     output logic        m_axi_bready
-);  `include "lsc_defs.vh"
+);
+  `include "lsc_defs.vh"
   `include "lsc_tb_pair_hier.svh"
 
   logic psel;
@@ -186,7 +187,7 @@ module lsc_tb_pair_dut #(
   integer resets;
   logic enabled;  // CTRL.EN written since the last reset
 
-  assign main_late = (DELAY == 0) ? main_out : main_hist[(DELAY==0)?0:DELAY-1];
+  assign main_late = (DELAY == 0) ? main_out : main_hist[(DELAY==0)?0 : DELAY-1];
 
   always @(posedge clk) begin
     integer k;
@@ -194,15 +195,25 @@ module lsc_tb_pair_dut #(
     for (k = 1; k < 5; k = k + 1) main_hist[k] <= main_hist[k-1];
     if (rst_n && u_pair.pair_in_step_q) begin
       if (main_late !== shadow_out)
-        $fatal(1, "lsc_tb_pair_dut: the engines' outputs differ: main %h, shadow %h", main_late,
-               shadow_out);
+        $fatal(
+            1,
+            "lsc_tb_pair_dut: the engines' outputs differ: main %h, shadow %h",
+            main_late,
+            shadow_out
+        );
       compared <= compared + 1;
     end
     if (rst_n && u_pair.u_lsc.err_act_q) active <= active + 1;
     // every error output stops the run at once
     if (rst_n && u_pair.u_lsc.rsync_rst_n && (lsc_fatal || lsc_err_p || !lsc_err_n || lsc_irq))
-      $fatal(1, "lsc_tb_pair_dut: comparator error: fatal %b pair (%b, %b) irq %b", lsc_fatal,
-             lsc_err_p, lsc_err_n, lsc_irq);
+      $fatal(
+          1,
+          "lsc_tb_pair_dut: comparator error: fatal %b pair (%b, %b) irq %b",
+          lsc_fatal,
+          lsc_err_p,
+          lsc_err_n,
+          lsc_irq
+      );
   end
 
   always @(negedge rst_n) begin
@@ -261,6 +272,11 @@ module lsc_tb_pair_dut #(
   final
     $display(
         "lsc pair: DELAY %0d, %0d samples compared by the bench, %0d active in the comparator, %0d polls, %0d resets, 0 differing",
-        DELAY, compared, active, polls, resets);
+        DELAY,
+        compared,
+        active,
+        polls,
+        resets
+    );
 
 endmodule

@@ -10,8 +10,8 @@ module tb_lsc_campaign #(
 );
   `include "lsc_defs.vh"
   `include "lsc_tb_pair_hier.svh"
-`define LSC_MAIN tb_lsc_campaign.u_pair.u_main
-`define LSC_SHADOW tb_lsc_campaign.u_pair.u_shadow
+  `define LSC_MAIN tb_lsc_campaign.u_pair.u_main
+  `define LSC_SHADOW tb_lsc_campaign.u_pair.u_shadow
 
   localparam integer MAX_IMAGE = 16384;
   localparam integer MAX_FRAME_WORDS = 8 * 64 * 16;
@@ -25,8 +25,8 @@ module tb_lsc_campaign #(
   localparam logic [31:0] STRIDE = 32'h0000_0040;
 
   // ------------------------------------------------------------ clock and pins
-  logic clk;
-  logic rst_n;
+  logic   clk;
+  logic   rst_n;
   integer rel_cycle;  // cycles since the reset release of the current run
 
   initial begin
@@ -238,7 +238,7 @@ module tb_lsc_campaign #(
   integer fatal_at;  // rel_cycle at which the comparator's detection output rose, -1 if none
   logic watch_on;
 
-  assign main_late = (DELAY == 0) ? main_out : main_hist[(DELAY==0)?0:DELAY-1];
+  assign main_late = (DELAY == 0) ? main_out : main_hist[(DELAY==0)?0 : DELAY-1];
 
   always @(posedge clk) begin
     integer k;
@@ -260,11 +260,11 @@ module tb_lsc_campaign #(
   function automatic integer target_width(input integer idx);
     target_width = 0;
     case (idx)
-`define LSC_TARGET(IDX, CLS, PATH) IDX: target_width = $bits(`LSC_MAIN.PATH);
-`define LSC_TARGET1(IDX, CLS, PATH) IDX: target_width = 1;
-`include "lsc_flip_targets.svh"
-`undef LSC_TARGET
-`undef LSC_TARGET1
+      `define LSC_TARGET(IDX, CLS, PATH) IDX: target_width = $bits(`LSC_MAIN.PATH);
+      `define LSC_TARGET1(IDX, CLS, PATH) IDX: target_width = 1;
+      `include "lsc_flip_targets.svh"
+      `undef LSC_TARGET
+      `undef LSC_TARGET1
       default: target_width = 0;
     endcase
   endfunction
@@ -272,11 +272,11 @@ module tb_lsc_campaign #(
   function automatic integer target_class(input integer idx);
     target_class = -1;
     case (idx)
-`define LSC_TARGET(IDX, CLS, PATH) IDX: target_class = CLS;
-`define LSC_TARGET1(IDX, CLS, PATH) IDX: target_class = CLS;
-`include "lsc_flip_targets.svh"
-`undef LSC_TARGET
-`undef LSC_TARGET1
+      `define LSC_TARGET(IDX, CLS, PATH) IDX: target_class = CLS;
+      `define LSC_TARGET1(IDX, CLS, PATH) IDX: target_class = CLS;
+      `include "lsc_flip_targets.svh"
+      `undef LSC_TARGET
+      `undef LSC_TARGET1
       default: target_class = -1;
     endcase
   endfunction
@@ -284,39 +284,39 @@ module tb_lsc_campaign #(
   function automatic logic [511:0] target_value(input integer side, input integer idx);
     target_value = '0;
     case (idx)
-`define LSC_TARGET(IDX, CLS, PATH) IDX: \
+      `define LSC_TARGET(IDX, CLS, PATH) IDX: \
       target_value = (side == 0) ? 512'(`LSC_MAIN.PATH) : 512'(`LSC_SHADOW.PATH);
-`define LSC_TARGET1(IDX, CLS, PATH) IDX: \
+      `define LSC_TARGET1(IDX, CLS, PATH) IDX: \
       target_value = (side == 0) ? 512'(`LSC_MAIN.PATH) : 512'(`LSC_SHADOW.PATH);
-`include "lsc_flip_targets.svh"
-`undef LSC_TARGET
-`undef LSC_TARGET1
+      `include "lsc_flip_targets.svh"
+      `undef LSC_TARGET
+      `undef LSC_TARGET1
       default: target_value = '0;
     endcase
   endfunction
 
   task automatic flip_bit(input integer side, input integer idx, input integer bit_idx);
     case (idx)
-`define LSC_TARGET(IDX, CLS, PATH) IDX: \
+      `define LSC_TARGET(IDX, CLS, PATH) IDX: \
       if (side == 0) `LSC_MAIN.PATH[bit_idx] = ~`LSC_MAIN.PATH[bit_idx]; \
       else `LSC_SHADOW.PATH[bit_idx] = ~`LSC_SHADOW.PATH[bit_idx];
-`define LSC_TARGET1(IDX, CLS, PATH) IDX: \
+      `define LSC_TARGET1(IDX, CLS, PATH) IDX: \
       if (side == 0) `LSC_MAIN.PATH = ~`LSC_MAIN.PATH; \
       else `LSC_SHADOW.PATH = ~`LSC_SHADOW.PATH;
-`include "lsc_flip_targets.svh"
-`undef LSC_TARGET
-`undef LSC_TARGET1
+      `include "lsc_flip_targets.svh"
+      `undef LSC_TARGET
+      `undef LSC_TARGET1
       default: $fatal(1, "tb_lsc_campaign: no target %0d", idx);
     endcase
   endtask
 
   string target_names[0:NUM_TARGETS-1];
   initial begin
-`define LSC_TARGET(IDX, CLS, PATH) target_names[IDX] = `"PATH`";
-`define LSC_TARGET1(IDX, CLS, PATH) target_names[IDX] = `"PATH`";
-`include "lsc_flip_targets.svh"
-`undef LSC_TARGET
-`undef LSC_TARGET1
+    `define LSC_TARGET(IDX, CLS, PATH) target_names[IDX] = `"PATH`";
+    `define LSC_TARGET1(IDX, CLS, PATH) target_names[IDX] = `"PATH`";
+    `include "lsc_flip_targets.svh"
+    `undef LSC_TARGET
+    `undef LSC_TARGET1
   end
 
   // ------------------------------------------------------------ run parameters
@@ -482,8 +482,12 @@ module tb_lsc_campaign #(
         flip_bit(flip_side, flip_idx, flip_bit_idx);
         val_post = target_value(flip_side, flip_idx);
         if ((val_pre ^ val_post) != (512'd1 << flip_bit_idx))
-          $fatal(1, "tb_lsc_campaign: flip of %s bit %0d not applied", target_names[flip_idx],
-                 flip_bit_idx);
+          $fatal(
+              1,
+              "tb_lsc_campaign: flip of %s bit %0d not applied",
+              target_names[flip_idx],
+              flip_bit_idx
+          );
       end
       enable = (rel_cycle >= enable_at && rel_cycle < stop_at);
       frame_tick = (tick_n < frames_per_run) && (rel_cycle >= first_tick + tick_n * period) &&
@@ -516,15 +520,15 @@ module tb_lsc_campaign #(
       // The bench sees a differing sample at its sample edge s, one edge after the outputs
       // changed, and the error outputs one edge after they changed at s + LSC_DET_LAT. From
       // the flipped engine's first differing output: DELAY more for the main engine.
-      lat = fatal_at - first_diff + ((side == 0) ? DELAY : 0);
+      lat  = fatal_at - first_diff + ((side == 0) ? DELAY : 0);
       if (fatal_at - first_diff != LSC_DET_LAT + 1) begin
-        what = "LATE";
+        what   = "LATE";
         n_late = n_late + 1;
       end
       n_detected = n_detected + 1;
       n_side_det[side] = n_side_det[side] + 1;
       n_class_det[cls] = n_class_det[cls] + 1;
-      lat_hist[side][(lat > MAX_LAT) ? MAX_LAT : (lat < 0 ? 0 : lat)] += 1;
+      lat_hist[side][(lat>MAX_LAT)?MAX_LAT : (lat<0?0 : lat)] += 1;
       if (lat < lat_min) lat_min = lat;
       if (lat > lat_max) lat_max = lat;
     end else if (first_diff < 0 && fatal_at < 0) begin
@@ -618,14 +622,19 @@ module tb_lsc_campaign #(
     end_at = stop_at + 200;
     run_once(0, -1, 0, 0, 0, ready_at);
     if (first_diff >= 0 || fatal_at >= 0)
-      $fatal(1, "tb_lsc_campaign: golden run: first difference %0d, comparator error %0d",
-             first_diff, fatal_at);
+      $fatal(
+          1,
+          "tb_lsc_campaign: golden run: first difference %0d, comparator error %0d",
+          first_diff,
+          fatal_at
+      );
     for (i = 0; i < NUM_TARGETS; i = i + 1)
-      golden_equal[i] = (target_value(0, i) === target_value(1, i));
+    golden_equal[i] = (target_value(0, i) === target_value(1, i));
     if (`LSC_MAIN.u_ctrl.ctrl_st_q != 3'd0 || u_mem.bursts_wr < frames_per_run)
       $fatal(1, "tb_lsc_campaign: golden run wrote %0d spectra", u_mem.bursts_wr);
-    $display("tb_lsc_campaign: %s, %0d channels, L %0d, DELAY %0d, ready at %0d, %0d frames, %0d cycles a run",
-             case_dir, case_channels, case_latency, DELAY, golden_ready, frames_per_run, end_at);
+    $display(
+        "tb_lsc_campaign: %s, %0d channels, L %0d, DELAY %0d, ready at %0d, %0d frames, %0d cycles a run",
+        case_dir, case_channels, case_latency, DELAY, golden_ready, frames_per_run, end_at);
     for (f = first_flip; f < first_flip + flips; f = f + 1) begin
       rng_q = 32'h2545_F491 ^ (seed * 32'd1_000_003) ^ (f * 32'd7919);
       for (i = 0; i < 4; i = i + 1) void'(draw(2));
@@ -647,14 +656,15 @@ module tb_lsc_campaign #(
       else at = first_tick + draw((frames_per_run - 1) * period);
       run_once(f, side, idx, bit_idx, at, ready_at);
       classify(f, side, idx, bit_idx, at);
-      if (total_cycles > max_cycles) $fatal(1, "tb_lsc_campaign: watchdog, %0d cycles", total_cycles);
+      if (total_cycles > max_cycles)
+        $fatal(1, "tb_lsc_campaign: watchdog, %0d cycles", total_cycles);
     end
     $display("CAMPAIGN flips %0d detected %0d masked %0d undetected %0d spurious %0d latent %0d",
              flips, n_detected, n_masked, n_undetected, n_spurious, n_latent);
     $display("CAMPAIGN side main flips %0d detected %0d", n_side[0], n_side_det[0]);
     $display("CAMPAIGN side shadow flips %0d detected %0d", n_side[1], n_side_det[1]);
     for (i = 0; i < NUM_CLASSES; i = i + 1)
-      $display("CAMPAIGN class %0d flips %0d detected %0d", i, n_class[i], n_class_det[i]);
+    $display("CAMPAIGN class %0d flips %0d detected %0d", i, n_class[i], n_class_det[i]);
     for (i = 0; i <= MAX_LAT; i = i + 1) begin
       if (lat_hist[0][i] != 0)
         $display("CAMPAIGN latency main-flip %0d count %0d", i, lat_hist[0][i]);
@@ -664,11 +674,16 @@ module tb_lsc_campaign #(
     $display("CAMPAIGN cycles %0d, %0d detections off the specification's edge", total_cycles,
              n_late);
     if (n_undetected == 0 && n_spurious == 0 && n_late == 0 && n_detected + n_masked == flips)
-      $display("TEST PASSED: campaign %s flips %0d..%0d", case_dir, first_flip,
-               first_flip + flips - 1);
+      $display(
+          "TEST PASSED: campaign %s flips %0d..%0d", case_dir, first_flip, first_flip + flips - 1
+      );
     else
-      $display("tb_lsc_campaign: FAIL, %0d undetected, %0d spurious, %0d late", n_undetected,
-               n_spurious, n_late);
+      $display(
+          "tb_lsc_campaign: FAIL, %0d undetected, %0d spurious, %0d late",
+          n_undetected,
+          n_spurious,
+          n_late
+      );
     $finish;
   end
 

@@ -33,13 +33,13 @@ module tb_lsc_top #(
 `endif
 
   // ------------------------------------------------------------ clock, reset, counters
-  logic clk;
-  logic rst_n;
+  logic   clk;
+  logic   rst_n;
   integer edge_n;  // rising edges so far; an input driven now is sampled at edge edge_n + 1
   integer max_cycles;
   integer checks;
   integer errors;
-  string test_name;
+  string  test_name;
   integer seed;
 
   initial begin
@@ -158,17 +158,31 @@ module tb_lsc_top #(
     if (compare_on) begin
       if ({pready, pslverr, lsc_err_p, lsc_err_n, lsc_fatal, lsc_irq} !==
           {ref_pready, ref_pslverr, ref_err_p, ref_err_n, ref_fatal, ref_irq})
-        $fatal(1,
-               "tb_lsc_top: edge %0d: pins ready/slverr/err_p/err_n/fatal/irq %b%b%b%b%b%b, model %b%b%b%b%b%b",
-               edge_n, pready, pslverr, lsc_err_p, lsc_err_n, lsc_fatal, lsc_irq, ref_pready,
-               ref_pslverr, ref_err_p, ref_err_n, ref_fatal, ref_irq);
+        $fatal(
+            1,
+            "tb_lsc_top: edge %0d: pins ready/slverr/err_p/err_n/fatal/irq %b%b%b%b%b%b, model %b%b%b%b%b%b",
+            edge_n,
+            pready,
+            pslverr,
+            lsc_err_p,
+            lsc_err_n,
+            lsc_fatal,
+            lsc_irq,
+            ref_pready,
+            ref_pslverr,
+            ref_err_p,
+            ref_err_n,
+            ref_fatal,
+            ref_irq
+        );
       if (cycle_read && !ref_pslverr) begin
         if (!(prdata == ref_prdata || prdata + 32'd1 == ref_prdata || prdata == ref_prdata + 32'd1))
-          $fatal(1, "tb_lsc_top: edge %0d: CYCLE read 0x%08h, model 0x%08h", edge_n, prdata,
-                 ref_prdata);
+          $fatal(
+              1, "tb_lsc_top: edge %0d: CYCLE read 0x%08h, model 0x%08h", edge_n, prdata, ref_prdata
+          );
       end else if (prdata !== ref_prdata) begin
-        $fatal(1, "tb_lsc_top: edge %0d: PRDATA 0x%08h (addr 0x%03h), model 0x%08h", edge_n, prdata,
-               paddr, ref_prdata);
+        $fatal(1, "tb_lsc_top: edge %0d: PRDATA 0x%08h (addr 0x%03h), model 0x%08h", edge_n,
+               prdata, paddr, ref_prdata);
       end
       checks = checks + 1;
     end
@@ -217,9 +231,9 @@ module tb_lsc_top #(
     clean = (vec_hold || ($urandom % 100) >= vec_pct) ? clean_hist[0] : rand_vec();
     for (k = 7; k > 0; k = k - 1) clean_hist[k] = clean_hist[k-1];
     clean_hist[0] = clean;
-    lsc_main <= clean ^ main_mask;
+    lsc_main   <= clean ^ main_mask;
     lsc_shadow <= ((DELAY == 0) ? clean : clean_hist[DELAY]) ^ shadow_mask;
-    main_mask = '0;
+    main_mask   = '0;
     shadow_mask = '0;
   end
 
@@ -315,7 +329,11 @@ module tb_lsc_top #(
     if (expect_err) begin
       check(seen == cmp_edge + LSC_DET_LAT, $sformatf(
             "%s-side mismatch sampled at edge %0d: pair at edge %0d, expected %0d",
-            side == 0 ? "main" : "shadow", inj_edge, seen, cmp_edge + LSC_DET_LAT));
+            side == 0 ? "main" : "shadow",
+            inj_edge,
+            seen,
+            cmp_edge + LSC_DET_LAT
+            ));
       check(seen - inj_edge == ((side == 0) ? DELAY : 0) + LSC_DET_LAT, "detection latency");
       if (!fatal_before) check(lsc_fatal, "lsc_fatal not set with the error pair");
       lat_checks = lat_checks + 1;
@@ -378,6 +396,13 @@ module tb_lsc_top #(
     end
     rd(LSC_A_STATUS, data);
     check(data == 0, "STATUS set without a mismatch");
+    // the counter saturates: design and model deposited near the top, both keep counting
+    @(negedge clk);
+    u_dut.u_err.err_cnt_q = 32'hFFFF_FFF0;
+    u_ref.u_err.err_cnt_q = 32'hFFFF_FFF0;
+    cycles(40);
+    rd(LSC_A_CYCLE, data);
+    check(data == 32'hFFFF_FFFF, $sformatf("CYCLE 0x%08h does not saturate", data));
     check(!lsc_fatal && !lsc_err_p && lsc_err_n, "error without a mismatch");
   endtask
 
@@ -473,7 +498,7 @@ module tb_lsc_top #(
       for (j = 0; j < 8; j = j + 1) begin
         word = 32'd0;
         for (g = 4 * j; g < 4 * j + 4 && g < G; g = g + 1)
-          word[8*(g-4*j)+:8] = 8'(rand_range(0, grp_size(g) - 1));
+        word[8*(g-4*j)+:8] = 8'(rand_range(0, grp_size(g) - 1));
         if (4 * j < G || ($urandom % 4) == 0) wr_ok(12'(LSC_A_ST_BIT0 + 4 * j), word);
       end
       if (with_mismatch) begin
@@ -518,8 +543,8 @@ module tb_lsc_top #(
     for (k = 0; k < 8; k = k + 1) begin
       g = rand_range(0, G - 1);
       if (grp_size(g) < 256) begin
-        u_apb.write(12'(LSC_A_ST_BIT0 + 4 * (g / 4)), 32'(rand_range(grp_size(g), 255)) <<
-                    (8 * (g % 4)), err);
+        u_apb.write(12'(LSC_A_ST_BIT0 + 4 * (g / 4)), 32'(rand_range(grp_size(g), 255
+                    )) << (8 * (g % 4)), err);
         check(err, "out-of-range ST_BIT field accepted");
       end
     end
@@ -596,7 +621,14 @@ module tb_lsc_top #(
     cycles(4);
   endtask
 
+  // the fault injection: in the builds that run it only (it makes the build several times larger)
+`ifdef LSC_TB_FAULTS
   `include "tb_lsc_faults.svh"
+`else
+  task automatic scen_faults();
+    $fatal(1, "tb_lsc_top: this build has no fault injection (define LSC_TB_FAULTS)");
+  endtask
+`endif
 
   // ------------------------------------------------------------ main
   initial begin

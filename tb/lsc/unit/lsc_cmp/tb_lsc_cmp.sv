@@ -71,9 +71,12 @@ module tb_lsc_cmp;
 
   integer dis_seen;
   always @(negedge clk) begin
-    check({dut_mis1, dut_eq1, dut_dis1} === {ref_mis1, ref_eq1, ref_dis1}, "pair configuration differs from the model");
-    check({dut_mis2, dut_eq2, dut_dis2} === {ref_mis2, ref_eq2, ref_dis2}, "32-group configuration differs from the model");
-    if (!rst_n) check(dut_dis2 == '0 && dut_mis2 == '0 && dut_eq2 == '1, "not a valid code in reset");
+    check({dut_mis1, dut_eq1, dut_dis1} === {ref_mis1, ref_eq1, ref_dis1},
+          "pair configuration differs from the model");
+    check({dut_mis2, dut_eq2, dut_dis2} === {ref_mis2, ref_eq2, ref_dis2},
+          "32-group configuration differs from the model");
+    if (!rst_n)
+      check(dut_dis2 == '0 && dut_mis2 == '0 && dut_eq2 == '1, "not a valid code in reset");
     dis_seen = dis_seen + $countones(dut_dis2);
   end
 

@@ -50,7 +50,8 @@ module tb_lsc_delay;
       if (d == 0) check(dut_out[0] === dly_in, "DELAY 0 is not a wire");
       else if (!rst_n || since_reset < d)
         check(dut_out[d] === '0, $sformatf("DELAY %0d not 0 after reset", d));
-      else check(dut_out[d] === hist[d-1], $sformatf("DELAY %0d: not the input %0d edges back", d, d));
+      else
+        check(dut_out[d] === hist[d-1], $sformatf("DELAY %0d: not the input %0d edges back", d, d));
     end
     dly_in <= {$urandom, $urandom};
   end

@@ -93,13 +93,29 @@ module tb_lsc_err;
   always @(negedge clk) begin
     logic [G-1:0] mis;
     logic [G-1:0] bad;
-    check({dut_act, dut_p, dut_n, dut_fatal, dut_mis, dut_grp, dut_fault} ===
+    check(
+        {dut_act, dut_p, dut_n, dut_fatal, dut_mis, dut_grp, dut_fault} ===
           {ref_act, ref_p, ref_n, ref_fatal, ref_mis, ref_grp, ref_fault},
-          $sformatf("act/p/n/fatal/mis/grp/fault %b %b %b %b %b %b %b, model %b %b %b %b %b %b %b",
-                    dut_act, dut_p, dut_n, dut_fatal, dut_mis, dut_grp, dut_fault, ref_act,
-                    ref_p, ref_n, ref_fatal, ref_mis, ref_grp, ref_fault));
+        $sformatf(
+        "act/p/n/fatal/mis/grp/fault %b %b %b %b %b %b %b, model %b %b %b %b %b %b %b",
+        dut_act,
+        dut_p,
+        dut_n,
+        dut_fatal,
+        dut_mis,
+        dut_grp,
+        dut_fault,
+        ref_act,
+        ref_p,
+        ref_n,
+        ref_fatal,
+        ref_mis,
+        ref_grp,
+        ref_fault
+        ));
     check(dut_dis_any === ref_dis_any, "err_dis_any differs from the model");
-    if (dut_mis) check(dut_cyc === ref_cyc, $sformatf("err_cyc_q %0d, model %0d", dut_cyc, ref_cyc));
+    if (dut_mis)
+      check(dut_cyc === ref_cyc, $sformatf("err_cyc_q %0d, model %0d", dut_cyc, ref_cyc));
     check(near(dut_cnt, ref_cnt), $sformatf("err_cnt_q %0d, model %0d", dut_cnt, ref_cnt));
     faults_seen += dut_fault;
     mis_seen += dut_mis;
@@ -109,7 +125,7 @@ module tb_lsc_err;
     bad = '0;
     for (int g = 0; g < G; g++) bad[g] = (int'($urandom % 1000) < fault_pct);
     cmp_mis_a_q <= mis ^ (bad & 7'($urandom));
-    cmp_eq_b_q <= ~mis ^ (bad & 7'($urandom));
+    cmp_eq_b_q  <= ~mis ^ (bad & 7'($urandom));
     if (int'($urandom % 100) < en_pct) begin
       lsc_cmp_en <= ($urandom % 16) != 0;
     end
@@ -122,10 +138,11 @@ module tb_lsc_err;
       logic [G-1:0] mask;
       mask = regs_gmask;
       if (($urandom % 40) == 0) mask = 7'($urandom);
-      regs_gmask <= mask;
+      regs_gmask   <= mask;
       // the complement copy, with a one-cycle disagreement now and then
       regs_gmask_n <= ~mask;
-      if (int'($urandom % 1000) < fault_pct) regs_gmask_n <= ~mask ^ (G'(1) << rand_range(0, G - 1));
+      if (int'($urandom % 1000) < fault_pct)
+        regs_gmask_n <= ~mask ^ (G'(1) << rand_range(0, G - 1));
     end
     st_eval_a_q <= 1'b0;
     st_eval_b_q <= 1'b0;

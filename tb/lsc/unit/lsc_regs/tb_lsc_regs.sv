@@ -14,8 +14,8 @@ module tb_lsc_regs;
   logic psel, penable, pwrite, pready, pslverr;
   logic [11:0] paddr;
   logic [31:0] pwdata, prdata;
-  logic [3:0] pstrb;
-  logic [2:0] pprot;
+  logic [ 3:0] pstrb;
+  logic [ 2:0] pprot;
   logic [31:0] ref_prdata;
   logic ref_pready, ref_pslverr;
   logic err_act_q, err_p_q, err_n_q, err_fatal_q, err_mis_q, err_fault_q;
@@ -122,8 +122,15 @@ module tb_lsc_regs;
   integer pulse_pct;
   always @(negedge clk) begin
     check({prdata, pready, pslverr} === {ref_prdata, ref_pready, ref_pslverr}, $sformatf(
-          "PRDATA %h PREADY %b PSLVERR %b (addr %h), model %h %b %b", prdata, pready, pslverr,
-          paddr, ref_prdata, ref_pready, ref_pslverr));
+          "PRDATA %h PREADY %b PSLVERR %b (addr %h), model %h %b %b",
+          prdata,
+          pready,
+          pslverr,
+          paddr,
+          ref_prdata,
+          ref_pready,
+          ref_pslverr
+          ));
     check(dut_out === ref_out, $sformatf("settings %h, model %h", dut_out, ref_out));
     // as lsc_err drives them: the groups are nonzero exactly with the mismatch pulse
     if (int'($urandom % 100) < pulse_pct) begin

@@ -47,5 +47,7 @@ module tb_lsc_rst_sync;
     unit_pass("tb_lsc_rst_sync");
   end
 
-  always @(negedge clk) if (rst_n !== 1'bx) check(rsync_rst_n === ref_rsync_rst_n, "differs from the model");
+  always @(negedge clk)
+    if (rst_n !== 1'bx)
+      check(rsync_rst_n === ref_rsync_rst_n, "differs from the model");
 endmodule

@@ -145,8 +145,19 @@ module tb_lsc_selftest;
       starts = starts + 1;
     end else if (!ref_ctl2[2] && !start) begin
       for (g = 0; g < G2; g = g + 1)
-        st_bit[8*g+:8] <= 8'(rand_range(0, ((g < G1) ? ((gsize(g, GEND1) < gsize(g, GEND2)) ?
-                              gsize(g, GEND1) : gsize(g, GEND2)) : gsize(g, GEND2)) - 1));
+      st_bit[8*g+:8] <= 8'(rand_range(
+          0,
+          ((g < G1) ? ((gsize(
+              g, GEND1
+          ) < gsize(
+              g, GEND2
+          )) ? gsize(
+              g, GEND1
+          ) : gsize(
+              g, GEND2
+          )) : gsize(
+              g, GEND2)) - 1
+      ));
     end
   end
 

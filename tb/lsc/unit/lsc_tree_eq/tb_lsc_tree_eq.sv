@@ -24,7 +24,7 @@ module tb_lsc_tree_eq;
       .dly_main  (op_main[W1-1:0]),
       .lsc_shadow(op_shadow[W1-1:0]),
       .st_flip_b (op_flip_b[W1-1:0]),
-      .teq_eq_q(dut1)
+      .teq_eq_q  (dut1)
   );
   lsc_tree_eq #(
       .W(W2),
@@ -36,7 +36,7 @@ module tb_lsc_tree_eq;
       .dly_main  (op_main),
       .lsc_shadow(op_shadow),
       .st_flip_b (op_flip_b),
-      .teq_eq_q(dut2)
+      .teq_eq_q  (dut2)
   );
   lsc_ref_cmp #(
       .W(W1),
@@ -71,7 +71,8 @@ module tb_lsc_tree_eq;
 
   integer hits;
   always @(negedge clk) begin
-    check(dut1 === ref1 && dut2 === ref2, $sformatf("tree B %h %h, model %h %h", dut1, dut2, ref1, ref2));
+    check(dut1 === ref1 && dut2 === ref2, $sformatf(
+          "tree B %h %h, model %h %h", dut1, dut2, ref1, ref2));
     if (!rst_n) check(dut1 == '1 && dut2 == '1, "tree B flops not 1 in reset");
     hits = hits + $countones(~dut2);
   end

@@ -71,7 +71,8 @@ module tb_lsc_tree_xor;
 
   integer hits;
   always @(negedge clk) begin
-    check(dut1 === ref1 && dut2 === ref2, $sformatf("tree A %h %h, model %h %h", dut1, dut2, ref1, ref2));
+    check(dut1 === ref1 && dut2 === ref2, $sformatf(
+          "tree A %h %h, model %h %h", dut1, dut2, ref1, ref2));
     if (!rst_n) check(dut1 == '0 && dut2 == '0, "tree A flops not 0 in reset");
     hits = hits + $countones(dut2);
   end
