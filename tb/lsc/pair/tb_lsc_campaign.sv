@@ -284,10 +284,12 @@ module tb_lsc_campaign #(
   function automatic logic [511:0] target_value(input integer side, input integer idx);
     target_value = '0;
     case (idx)
-      `define LSC_TARGET(IDX, CLS, PATH) IDX: \
-      target_value = (side == 0) ? 512'(`LSC_MAIN.PATH) : 512'(`LSC_SHADOW.PATH);
-      `define LSC_TARGET1(IDX, CLS, PATH) IDX: \
-      target_value = (side == 0) ? 512'(`LSC_MAIN.PATH) : 512'(`LSC_SHADOW.PATH);
+      `define LSC_TARGET(IDX, CLS,
+                         PATH) IDX: \
+      target_value = (side == 0) ? 512'($unsigned(`LSC_MAIN.PATH)) : 512'($unsigned(`LSC_SHADOW.PATH));
+      `define LSC_TARGET1(IDX, CLS,
+                          PATH) IDX: \
+      target_value = (side == 0) ? 512'($unsigned(`LSC_MAIN.PATH)) : 512'($unsigned(`LSC_SHADOW.PATH));
       `include "lsc_flip_targets.svh"
       `undef LSC_TARGET
       `undef LSC_TARGET1
