@@ -256,10 +256,17 @@ proof                  property
                        pair's true rail (fault-free comparator, any inputs)
 ``lsc_selftest``       with the shadow equal to the delayed main, self-tests at any time never
                        raise fatal or move the pair off (0, 1), and every group passes
+``lsc_top``            the three above on ``lsc_top`` itself, register bank included, with a
+                       free APB4 master (any legal transfer: settings, masks, offsets, starts,
+                       W1C) instead of the assumed bank outputs; lemmas: the delay lines agree,
+                       the complement copies, the accepted offsets, the one-hot self-test step
 =====================  ======================================================================
 
 Each has a concurrent-SVA twin (``tb/checkers/lsc_formal_sva.sv``) run in Verilator on the same
-wiring with random stimulus inside the assumptions (``make unit-lsc_formal_sva_<proof>``).
+wiring with random stimulus inside the assumptions (``make unit-lsc_formal_sva_<proof>``; for
+``lsc_top``, random legal APB traffic and every third reset period without real mismatches). A
+planted fault in a scratch copy (the pair's true rail cleared while active; the tree-B
+evaluation flag held at 0; CTRL.EN's complement copy written uncomplemented) fails the proofs.
 
 10. Mutants
 ===========
