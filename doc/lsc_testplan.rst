@@ -67,16 +67,19 @@ unit               stimulus
 ``lsc_cmp``        both trees, independent flips, the cross-check
 ``lsc_err``        tree results mostly a valid code, sometimes disagreeing; enable and mask
                    copies mostly complementary, sometimes not; compare enable and evaluation
-                   flags; the counter to within one sample and its saturation from a
+                   flags; the register bank's W1C pulses; the internal mismatch pulse with its
+                   groups and count, the sticky mismatch, GSTICKY and the first mismatch
+                   exactly, the counter to within one sample and its saturation from a
                    deposited value near 2^32 - 1
 ``lsc_selftest``   start pulses never while busy (the bank's guarantee), in-range offsets,
                    random tree results and ``err_dis_any`` disagreeing now and then, two
                    configurations
 ``lsc_regs``       6,000 random legal and illegal transfers (any address, misaligned,
                    read-only, busy and out-of-range ST_BIT writes, random strobes, W1C, back
-                   to back) against mismatch and fault pulses as ``lsc_err`` drives them
-                   (groups exactly with the pulse) and a self-test side that follows the
-                   start pulse as ``lsc_selftest`` does
+                   to back, PENABLE and the other signals moving while PSEL is low) against
+                   the sticky state of ``lsc_err`` (emulated from random mismatch pulses and
+                   the bank's own W1C pulses), fault pulses, and a self-test side that follows
+                   the start pulse as ``lsc_selftest`` does; the W1C pulses compared too
 =================  ===========================================================================
 
 3. Top-level tests of ``lsc_top``
@@ -108,6 +111,8 @@ reset            resets in the middle of a self-test, of a transfer, after fatal
                  their reset values in every reset cycle
 apb              1,500 random transfers, legal and illegal, with rare mismatches and compare
                  enable changes
+st_busy_edge     ST_BIT writes 0 to 6 cycles after a START: refused (PSLVERR) with no state
+                 change while the self-test runs, written after
 faults           the comparator-internal fault injection of section 5
 ===============  ==============================================================================
 

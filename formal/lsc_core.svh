@@ -15,9 +15,10 @@ logic [W-1:0] dly_main;
 logic [G-1:0] cmp_mis_a_q;
 logic [G-1:0] cmp_eq_b_q;
 logic [G-1:0] cmp_dis;
-logic err_act_q, err_p_q, err_n_q, err_fatal_q, err_mis_q, err_fault_q, err_dis_any;
-logic [G-1:0] err_grp_q;
-logic [ 31:0] err_cyc_q;
+logic err_act_q, err_p_q, err_n_q, err_fatal_q, err_fault_q, err_dis_any, err_mis_st_q;
+logic [G-1:0] err_gsticky_q;
+logic [G-1:0] err_first_grp_q;
+logic [ 31:0] err_first_cyc_q;
 logic [ 31:0] err_cnt_q;
 logic [W-1:0] st_flip_a;
 logic [W-1:0] st_flip_b;
@@ -61,28 +62,31 @@ lsc_cmp #(
 lsc_err #(
     .G(G)
 ) u_err (
-    .clk         (clk),
-    .rst_n       (rsync_rst_n),
-    .lsc_cmp_en  (lsc_cmp_en),
-    .regs_en     (regs_en),
-    .regs_en_n   (regs_en_n),
-    .regs_gmask  (regs_gmask),
-    .regs_gmask_n(regs_gmask_n),
-    .cmp_mis_a_q (cmp_mis_a_q),
-    .cmp_eq_b_q  (cmp_eq_b_q),
-    .cmp_dis     (cmp_dis),
-    .st_eval_a_q (st_eval_a_q),
-    .st_eval_b_q (st_eval_b_q),
-    .err_act_q   (err_act_q),
-    .err_p_q     (err_p_q),
-    .err_n_q     (err_n_q),
-    .err_fatal_q (err_fatal_q),
-    .err_mis_q   (err_mis_q),
-    .err_grp_q   (err_grp_q),
-    .err_cyc_q   (err_cyc_q),
-    .err_fault_q (err_fault_q),
-    .err_cnt_q   (err_cnt_q),
-    .err_dis_any (err_dis_any)
+    .clk             (clk),
+    .rst_n           (rsync_rst_n),
+    .lsc_cmp_en      (lsc_cmp_en),
+    .regs_en         (regs_en),
+    .regs_en_n       (regs_en_n),
+    .regs_gmask      (regs_gmask),
+    .regs_gmask_n    (regs_gmask_n),
+    .cmp_mis_a_q     (cmp_mis_a_q),
+    .cmp_eq_b_q      (cmp_eq_b_q),
+    .cmp_dis         (cmp_dis),
+    .st_eval_a_q     (st_eval_a_q),
+    .st_eval_b_q     (st_eval_b_q),
+    .regs_mis_clr    (1'b0),
+    .regs_gsticky_clr('0),
+    .err_act_q       (err_act_q),
+    .err_p_q         (err_p_q),
+    .err_n_q         (err_n_q),
+    .err_fatal_q     (err_fatal_q),
+    .err_fault_q     (err_fault_q),
+    .err_cnt_q       (err_cnt_q),
+    .err_dis_any     (err_dis_any),
+    .err_mis_st_q    (err_mis_st_q),
+    .err_gsticky_q   (err_gsticky_q),
+    .err_first_grp_q (err_first_grp_q),
+    .err_first_cyc_q (err_first_cyc_q)
 );
 lsc_selftest #(
     .W        (W),

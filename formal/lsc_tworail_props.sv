@@ -20,7 +20,7 @@ module lsc_tworail_props (
       assert (err_p_q != err_n_q);
       assert (!err_fault_q);
       assert (!err_p_q || err_fatal_q);
-      assert (err_mis_q == err_p_q);
+      assert (u_err.err_mis_q == err_p_q);
     end
   end
 endmodule

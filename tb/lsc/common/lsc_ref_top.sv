@@ -37,10 +37,13 @@ module lsc_ref_top #(
   logic err_p_q;
   logic err_n_q;
   logic err_fatal_q;
-  logic err_mis_q;
-  logic [G-1:0] err_grp_q;
-  logic [31:0] err_cyc_q;
   logic err_fault_q;
+  logic err_mis_st_q;
+  logic [G-1:0] err_gsticky_q;
+  logic [G-1:0] err_first_grp_q;
+  logic [31:0] err_first_cyc_q;
+  logic regs_mis_clr;
+  logic [G-1:0] regs_gsticky_clr;
   logic [31:0] err_cnt_q;
   logic err_dis_any;
   logic [W-1:0] st_flip_a;
@@ -92,28 +95,31 @@ module lsc_ref_top #(
   lsc_ref_err #(
       .G(G)
   ) u_err (
-      .clk         (clk),
-      .rst_n       (rsync_rst_n),
-      .lsc_cmp_en  (lsc_cmp_en),
-      .regs_en     (regs_en),
-      .regs_en_n   (regs_en_n),
-      .regs_gmask  (regs_gmask),
-      .regs_gmask_n(regs_gmask_n),
-      .cmp_mis_a_q (cmp_mis_a_q),
-      .cmp_eq_b_q  (cmp_eq_b_q),
-      .cmp_dis     (cmp_dis),
-      .st_eval_a_q (st_eval_a_q),
-      .st_eval_b_q (st_eval_b_q),
-      .err_act_q   (err_act_q),
-      .err_p_q     (err_p_q),
-      .err_n_q     (err_n_q),
-      .err_fatal_q (err_fatal_q),
-      .err_mis_q   (err_mis_q),
-      .err_grp_q   (err_grp_q),
-      .err_cyc_q   (err_cyc_q),
-      .err_fault_q (err_fault_q),
-      .err_cnt_q   (err_cnt_q),
-      .err_dis_any (err_dis_any)
+      .clk             (clk),
+      .rst_n           (rsync_rst_n),
+      .lsc_cmp_en      (lsc_cmp_en),
+      .regs_en         (regs_en),
+      .regs_en_n       (regs_en_n),
+      .regs_gmask      (regs_gmask),
+      .regs_gmask_n    (regs_gmask_n),
+      .cmp_mis_a_q     (cmp_mis_a_q),
+      .cmp_eq_b_q      (cmp_eq_b_q),
+      .cmp_dis         (cmp_dis),
+      .st_eval_a_q     (st_eval_a_q),
+      .st_eval_b_q     (st_eval_b_q),
+      .regs_mis_clr    (regs_mis_clr),
+      .regs_gsticky_clr(regs_gsticky_clr),
+      .err_act_q       (err_act_q),
+      .err_p_q         (err_p_q),
+      .err_n_q         (err_n_q),
+      .err_fatal_q     (err_fatal_q),
+      .err_fault_q     (err_fault_q),
+      .err_cnt_q       (err_cnt_q),
+      .err_dis_any     (err_dis_any),
+      .err_mis_st_q    (err_mis_st_q),
+      .err_gsticky_q   (err_gsticky_q),
+      .err_first_grp_q (err_first_grp_q),
+      .err_first_cyc_q (err_first_cyc_q)
   );
 
   lsc_ref_selftest #(
@@ -144,36 +150,39 @@ module lsc_ref_top #(
       .DELAY    (DELAY),
       .GROUP_END(GROUP_END)
   ) u_regs (
-      .clk          (clk),
-      .rst_n        (rsync_rst_n),
-      .psel         (psel),
-      .penable      (penable),
-      .pwrite       (pwrite),
-      .paddr        (paddr),
-      .pwdata       (pwdata),
-      .pstrb        (pstrb),
-      .prdata       (prdata),
-      .pready       (pready),
-      .pslverr      (pslverr),
-      .err_act_q    (err_act_q),
-      .err_p_q      (err_p_q),
-      .err_n_q      (err_n_q),
-      .err_fatal_q  (err_fatal_q),
-      .err_mis_q    (err_mis_q),
-      .err_grp_q    (err_grp_q),
-      .err_cyc_q    (err_cyc_q),
-      .err_fault_q  (err_fault_q),
-      .err_cnt_q    (err_cnt_q),
-      .st_busy_q    (st_busy_q),
-      .st_done_q    (st_done_q),
-      .st_fail_q    (st_fail_q),
-      .regs_irq_q   (lsc_irq),
-      .regs_en      (regs_en),
-      .regs_en_n    (regs_en_n),
-      .regs_gmask   (regs_gmask),
-      .regs_gmask_n (regs_gmask_n),
-      .regs_st_start(regs_st_start),
-      .regs_st_bit  (regs_st_bit)
+      .clk             (clk),
+      .rst_n           (rsync_rst_n),
+      .psel            (psel),
+      .penable         (penable),
+      .pwrite          (pwrite),
+      .paddr           (paddr),
+      .pwdata          (pwdata),
+      .pstrb           (pstrb),
+      .prdata          (prdata),
+      .pready          (pready),
+      .pslverr         (pslverr),
+      .err_act_q       (err_act_q),
+      .err_p_q         (err_p_q),
+      .err_n_q         (err_n_q),
+      .err_fatal_q     (err_fatal_q),
+      .err_fault_q     (err_fault_q),
+      .err_cnt_q       (err_cnt_q),
+      .err_mis_st_q    (err_mis_st_q),
+      .err_gsticky_q   (err_gsticky_q),
+      .err_first_grp_q (err_first_grp_q),
+      .err_first_cyc_q (err_first_cyc_q),
+      .st_busy_q       (st_busy_q),
+      .st_done_q       (st_done_q),
+      .st_fail_q       (st_fail_q),
+      .regs_irq_q      (lsc_irq),
+      .regs_en         (regs_en),
+      .regs_en_n       (regs_en_n),
+      .regs_gmask      (regs_gmask),
+      .regs_gmask_n    (regs_gmask_n),
+      .regs_st_start   (regs_st_start),
+      .regs_st_bit     (regs_st_bit),
+      .regs_mis_clr    (regs_mis_clr),
+      .regs_gsticky_clr(regs_gsticky_clr)
   );
 
   assign lsc_err_p = err_p_q;

@@ -109,27 +109,34 @@ module lsc_ref_err #(
     input  logic [G-1:0] cmp_dis,
     input  logic         st_eval_a_q,
     input  logic         st_eval_b_q,
+    input  logic         regs_mis_clr,
+    input  logic [G-1:0] regs_gsticky_clr,
     output logic         err_act_q,
     output logic         err_p_q,
     output logic         err_n_q,
     output logic         err_fatal_q,
-    output logic         err_mis_q,
-    output logic [G-1:0] err_grp_q,
-    output logic [ 31:0] err_cyc_q,
     output logic         err_fault_q,
     output logic [ 31:0] err_cnt_q,
-    output logic         err_dis_any
+    output logic         err_dis_any,
+    output logic         err_mis_st_q,
+    output logic [G-1:0] err_gsticky_q,
+    output logic [G-1:0] err_first_grp_q,
+    output logic [ 31:0] err_first_cyc_q
 );
-  logic act_b_q;
+  // the internal mismatch pulse of the edge after a sample, its groups and count
+  logic         err_mis_q;
+  logic [G-1:0] err_grp_q;
+  logic [ 31:0] err_cyc_q;
+  logic         act_b_q;
   logic [G-1:0] mis_eff;
   logic [G-1:0] eq_eff;
   logic [G-1:0] hit_a;
   logic [G-1:0] ok_b;
-  logic any_a;
-  logic all_ok_b;
-  logic mismatch;
-  logic fault_now;
-  logic out_fault;
+  logic         any_a;
+  logic         all_ok_b;
+  logic         mismatch;
+  logic         fault_now;
+  logic         out_fault;
   always_comb begin
     mis_eff = st_eval_a_q ? ~cmp_eq_b_q : cmp_mis_a_q;
     eq_eff = st_eval_b_q ? ~cmp_mis_a_q : cmp_eq_b_q;
@@ -156,7 +163,18 @@ module lsc_ref_err #(
       err_cyc_q <= 32'd0;
       err_fault_q <= 1'b0;
       err_cnt_q <= 32'd0;
+      err_mis_st_q <= 1'b0;
+      err_gsticky_q <= '0;
+      err_first_grp_q <= '0;
+      err_first_cyc_q <= 32'd0;
     end else begin
+      // sticky mismatch, group mask and first mismatch, at s + 2, cleared by the W1C pulses
+      err_mis_st_q  <= (err_mis_st_q & ~regs_mis_clr) | err_mis_q;
+      err_gsticky_q <= (err_gsticky_q & ~regs_gsticky_clr) | (err_mis_q ? err_grp_q : '0);
+      if (err_mis_q && (!err_mis_st_q || regs_mis_clr)) begin
+        err_first_grp_q <= err_grp_q;
+        err_first_cyc_q <= err_cyc_q;
+      end
       err_act_q <= lsc_cmp_en & regs_en;
       act_b_q <= lsc_cmp_en & ~regs_en_n;
       err_p_q <= any_a;
@@ -250,11 +268,12 @@ module lsc_ref_regs #(
     input  logic           err_p_q,
     input  logic           err_n_q,
     input  logic           err_fatal_q,
-    input  logic           err_mis_q,
-    input  logic [  G-1:0] err_grp_q,
-    input  logic [   31:0] err_cyc_q,
     input  logic           err_fault_q,
     input  logic [   31:0] err_cnt_q,
+    input  logic           err_mis_st_q,
+    input  logic [  G-1:0] err_gsticky_q,
+    input  logic [  G-1:0] err_first_grp_q,
+    input  logic [   31:0] err_first_cyc_q,
     input  logic           st_busy_q,
     input  logic           st_done_q,
     input  logic [  G-1:0] st_fail_q,
@@ -264,21 +283,29 @@ module lsc_ref_regs #(
     output logic [  G-1:0] regs_gmask,
     output logic [  G-1:0] regs_gmask_n,
     output logic           regs_st_start,
-    output logic [8*G-1:0] regs_st_bit
+    output logic [8*G-1:0] regs_st_bit,
+    output logic           regs_mis_clr,
+    output logic [  G-1:0] regs_gsticky_clr
 );
   `include "lsc_defs.vh"
 
-  logic [3:0] status_q;
+  logic [3:1] status_q;  // FAULT, ST_DONE, ST_FAIL; MISMATCH is lsc_err's err_mis_st_q
+  logic [3:0] status;
   logic [3:0] irq_en_q;
-  logic [G-1:0] gsticky_q;
-  logic [G-1:0] first_grp_q;
-  logic [31:0] first_cyc_q;
+  logic acc_wr;  // a write in its access phase, not refused
+  logic [31:0] ones;  // the strobed ones of that write
   logic [31:0] prdata_q;
   logic pslverr_q;
   logic pend_err_q;  // the transfer in its access phase was refused in its setup phase
   logic busy;  // ST_CTRL.BUSY
 
   assign busy = regs_st_start | st_busy_q;
+  assign status = {status_q, err_mis_st_q};
+  assign acc_wr = psel && penable && pwrite && !pend_err_q;
+  assign ones = pwdata & strb_mask(pstrb);
+  // the write-one-to-clear pulses of the state held in lsc_err, at the write's edge
+  assign regs_mis_clr = acc_wr && paddr == LSC_A_STATUS && ones[LSC_F_MISMATCH];
+  assign regs_gsticky_clr = (acc_wr && paddr == LSC_A_GSTICKY) ? ones[G-1:0] : '0;
 
   function automatic integer grp_size(input integer g);
     grp_size = int'(GROUP_END[16*g+:16]) + 1 - ((g == 0) ? 0 : int'(GROUP_END[16*(g-1)+:16]) + 1);
@@ -313,11 +340,11 @@ module lsc_ref_regs #(
         LSC_A_GMASK: reg_value = 32'(regs_gmask);
         LSC_A_ST_CTRL: reg_value = {23'd0, busy, 8'd0};
         LSC_A_ST_RESULT: reg_value = 32'(st_fail_q);
-        LSC_A_STATUS: reg_value = {28'd0, status_q};
+        LSC_A_STATUS: reg_value = {28'd0, status};
         LSC_A_IRQ_EN: reg_value = {28'd0, irq_en_q};
-        LSC_A_GSTICKY: reg_value = 32'(gsticky_q);
-        LSC_A_FIRST_GRP: reg_value = 32'(first_grp_q);
-        LSC_A_FIRST_CYC: reg_value = first_cyc_q;
+        LSC_A_GSTICKY: reg_value = 32'(err_gsticky_q);
+        LSC_A_FIRST_GRP: reg_value = 32'(err_first_grp_q);
+        LSC_A_FIRST_CYC: reg_value = err_first_cyc_q;
         LSC_A_CYCLE: reg_value = err_cnt_q;
         LSC_A_STATE: reg_value = {27'd0, err_n_q, err_p_q, busy, err_act_q, err_fatal_q};
         default: reg_value = 32'd0;
@@ -349,11 +376,8 @@ module lsc_ref_regs #(
   always @(posedge clk or negedge rst_n) begin
     integer k;
     logic [31:0] merged;
-    logic [31:0] ones;
     logic [3:0] st_clr;
     logic [3:0] st_set;
-    logic [G-1:0] gs_clr;
-    logic acc_wr;
     if (!rst_n) begin
       regs_en <= 1'b0;
       regs_en_n <= 1'b1;
@@ -361,18 +385,13 @@ module lsc_ref_regs #(
       regs_gmask_n <= '0;
       regs_st_start <= 1'b0;
       regs_st_bit <= '0;
-      status_q <= 4'd0;
+      status_q <= 3'd0;
       irq_en_q <= 4'd0;
-      gsticky_q <= '0;
-      first_grp_q <= '0;
-      first_cyc_q <= 32'd0;
       regs_irq_q <= 1'b0;
       prdata_q <= 32'd0;
       pslverr_q <= 1'b0;
       pend_err_q <= 1'b0;
     end else begin
-      acc_wr = 1'b0;
-      ones   = 32'd0;
       merged = 32'd0;
       if (psel && !penable) begin
         pend_err_q <= xfer_err(pwrite, paddr, pwdata, pstrb);
@@ -381,9 +400,7 @@ module lsc_ref_regs #(
       end else if (psel && penable) begin
         pslverr_q <= 1'b0;
         prdata_q  <= 32'd0;
-        acc_wr = pwrite && !pend_err_q;
         merged = (reg_value(paddr) & ~strb_mask(pstrb)) | (pwdata & strb_mask(pstrb));
-        ones   = pwdata & strb_mask(pstrb);
       end
       regs_st_start <= acc_wr && paddr == LSC_A_ST_CTRL && merged[LSC_F_ST_START] && !busy;
       if (acc_wr) begin
@@ -401,15 +418,9 @@ module lsc_ref_regs #(
           if (4 * st_reg(paddr) + k < G) regs_st_bit[8*(4*st_reg(paddr)+k)+:8] <= merged[8*k+:8];
       end
       st_clr = (acc_wr && paddr == LSC_A_STATUS) ? ones[3:0] : 4'd0;
-      gs_clr = (acc_wr && paddr == LSC_A_GSTICKY) ? ones[G-1:0] : '0;
-      st_set = {st_done_q && (|st_fail_q), st_done_q, err_fault_q, err_mis_q};
-      status_q  <= (status_q & ~st_clr) | st_set;
-      gsticky_q <= (gsticky_q & ~gs_clr) | (err_mis_q ? err_grp_q : '0);
-      if (err_mis_q && (!status_q[LSC_F_MISMATCH] || st_clr[LSC_F_MISMATCH])) begin
-        first_grp_q <= err_grp_q;
-        first_cyc_q <= err_cyc_q;
-      end
-      regs_irq_q <= |(status_q & irq_en_q);
+      st_set = {st_done_q && (|st_fail_q), st_done_q, err_fault_q, 1'b0};
+      status_q   <= (status_q & ~st_clr[3:1]) | st_set[3:1];
+      regs_irq_q <= |(status & irq_en_q);
     end
   end
 

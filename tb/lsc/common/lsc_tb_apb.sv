@@ -22,6 +22,7 @@ module lsc_tb_apb #(
 );
   integer idle_max;  // idle cycles drawn in 0..idle_max before a transfer
   logic b2b_next;  // set by the caller: the next transfer follows this one without idle cycle
+  logic idle_noise;  // drive junk on PENABLE, PWRITE, PADDR, PWDATA, PSTRB between transfers
   logic held;  // a back-to-back transfer ended at the last rising edge
   logic claim;  // the next transfer has taken the bus
   integer transfers;
@@ -52,6 +53,7 @@ module lsc_tb_apb #(
     b2b_next = 1'b0;
     held = 1'b0;
     claim = 1'b0;
+    idle_noise = 1'b0;
     transfers = 0;
     slverrs = 0;
     reseed(1);
@@ -75,7 +77,17 @@ module lsc_tb_apb #(
       held  = 1'b0;
     end else begin
       idle = draw(idle_max + 1);
-      repeat (idle) @(negedge clk);
+      repeat (idle) begin
+        @(negedge clk);
+        // bad input on request: PENABLE and the other signals moving while PSEL is low
+        if (idle_noise) begin
+          penable = 1'(draw(2));
+          pwrite  = 1'(draw(2));
+          paddr   = ADDR_W'(draw(1 << ADDR_W));
+          pwdata  = 32'(draw(1 << 30));
+          pstrb   = 4'(draw(16));
+        end
+      end
       @(negedge clk);
     end
     psel = 1'b1;
@@ -109,6 +121,7 @@ module lsc_tb_apb #(
       pstrb = 4'd0;
     end
   endtask
+
 
   // A back-to-back transfer that no call follows: the bus goes idle at the falling edge.
   always @(negedge clk) begin

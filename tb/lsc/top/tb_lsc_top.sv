@@ -550,6 +550,31 @@ module tb_lsc_top #(
     end
   endtask
 
+  // ST_BIT writes at every distance from a START: refused with no state change while the
+  // self-test runs (the decision of the setup phase), written after (lockstep comparator
+  // specification, section 8.1); read back through the model comparison.
+  task automatic scen_st_busy_edge();
+    integer gap;
+    integer k;
+    logic [31:0] data;
+    logic err;
+    enable_compare();
+    for (k = 0; k < 4; k = k + 1) begin
+      for (gap = 0; gap <= 6; gap = gap + 1) begin
+        wr_ok(LSC_A_ST_BIT0, 32'd0);
+        u_apb.idle_max = 0;
+        wr_ok(LSC_A_ST_CTRL, 32'(1 << LSC_F_ST_START));
+        cycles(gap);
+        u_apb.write(LSC_A_ST_BIT0, 32'h0101_0101, err);
+        rd(LSC_A_ST_BIT0, data);
+        check(err ? (data == 0) : (data == 32'h0101_0101), $sformatf(
+              "ST_BIT0 write %0d cycles after START: PSLVERR %b, reads 0x%08h", gap, err, data));
+        u_apb.idle_max = 2;
+        cycles(8);
+      end
+    end
+  endtask
+
   // Reset in operation: during transfers, during the self-test, after fatal.
   task automatic scen_reset();
     integer k;
@@ -675,6 +700,7 @@ module tb_lsc_top #(
       "reset": scen_reset();
       "apb": scen_apb();
       "faults": scen_faults();
+      "st_busy_edge": scen_st_busy_edge();
       default: $fatal(1, "tb_lsc_top: unknown test %s", test_name);
     endcase
     cycles(10);

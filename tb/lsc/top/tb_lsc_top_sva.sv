@@ -21,7 +21,7 @@ bind lsc_top lsc_err_chk u_err_chk (
     .lsc_err_p  (lsc_err_p),
     .lsc_err_n  (lsc_err_n),
     .lsc_fatal  (lsc_fatal),
-    .err_mis_q  (err_mis_q),
+    .err_mis_q  (u_err.err_mis_q),
     .err_fault_q(err_fault_q)
 );
 
@@ -34,8 +34,8 @@ bind lsc_top lsc_top_cover #(
     .lsc_err_n    (lsc_err_n),
     .lsc_fatal    (lsc_fatal),
     .lsc_irq      (lsc_irq),
-    .err_mis_q    (err_mis_q),
-    .err_grp_q    (err_grp_q),
+    .err_mis_q    (u_err.err_mis_q),
+    .err_grp_q    (u_err.err_grp_q),
     .err_fault_q  (err_fault_q),
     .err_act_q    (err_act_q),
     .err_cnt_q    (err_cnt_q),

@@ -28,7 +28,7 @@ lsc_formal_sva #(
     .err_p_q    (err_p_q),
     .err_n_q    (err_n_q),
     .err_fatal_q(err_fatal_q),
-    .err_mis_q  (err_mis_q),
+    .err_mis_q  (u_err.err_mis_q),
     .err_fault_q(err_fault_q),
     .st_done_q  (st_done_q),
     .st_fail_q  (st_fail_q)

@@ -96,7 +96,7 @@ module tb_lsc_formal_sva_top;
       .err_p_q    (lsc_err_p),
       .err_n_q    (lsc_err_n),
       .err_fatal_q(lsc_fatal),
-      .err_mis_q  (u_dut.err_mis_q),
+      .err_mis_q  (u_dut.u_err.err_mis_q),
       .err_fault_q(u_dut.err_fault_q),
       .st_done_q  (u_dut.st_done_q),
       .st_fail_q  (u_dut.st_fail_q)
@@ -113,7 +113,7 @@ module tb_lsc_formal_sva_top;
       .err_p_q    (lsc_err_p),
       .err_n_q    (lsc_err_n),
       .err_fatal_q(lsc_fatal),
-      .err_mis_q  (u_dut.err_mis_q),
+      .err_mis_q  (u_dut.u_err.err_mis_q),
       .err_fault_q(u_dut.err_fault_q),
       .st_done_q  (u_dut.st_done_q),
       .st_fail_q  (u_dut.st_fail_q)
@@ -130,7 +130,7 @@ module tb_lsc_formal_sva_top;
       .err_p_q    (lsc_err_p),
       .err_n_q    (lsc_err_n),
       .err_fatal_q(lsc_fatal),
-      .err_mis_q  (u_dut.err_mis_q),
+      .err_mis_q  (u_dut.u_err.err_mis_q),
       .err_fault_q(u_dut.err_fault_q),
       .st_done_q  (u_dut.st_done_q),
       .st_fail_q  (u_dut.st_fail_q)

@@ -21,6 +21,11 @@ module tb_lsc_err;
   logic dut_act, dut_p, dut_n, dut_fatal, dut_mis, dut_fault;
   logic [G-1:0] dut_grp;
   logic [31:0] dut_cyc, dut_cnt;
+  logic dut_mis_st, ref_mis_st;
+  logic [G-1:0] dut_gst, ref_gst, dut_fgrp, ref_fgrp;
+  logic [31:0] dut_fcyc, ref_fcyc;
+  logic mis_clr;
+  logic [G-1:0] gst_clr;
   logic dut_dis_any, ref_dis_any;
   logic ref_act, ref_p, ref_n, ref_fatal, ref_mis, ref_fault;
   logic [G-1:0] ref_grp;
@@ -30,58 +35,71 @@ module tb_lsc_err;
   integer en_pct;
 
   assign cmp_dis = ~(cmp_mis_a_q ^ cmp_eq_b_q);
+  // the internal mismatch pulse, its groups and count (specification, section 6)
+  assign dut_mis = u_dut.err_mis_q;
+  assign dut_grp = u_dut.err_grp_q;
+  assign dut_cyc = u_dut.err_cyc_q;
+  assign ref_mis = u_ref.err_mis_q;
+  assign ref_grp = u_ref.err_grp_q;
+  assign ref_cyc = u_ref.err_cyc_q;
 
   lsc_err #(
       .G(G)
   ) u_dut (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .lsc_cmp_en  (lsc_cmp_en),
-      .regs_en     (regs_en),
-      .regs_en_n   (regs_en_n),
-      .regs_gmask  (regs_gmask),
-      .regs_gmask_n(regs_gmask_n),
-      .cmp_mis_a_q (cmp_mis_a_q),
-      .cmp_eq_b_q  (cmp_eq_b_q),
-      .cmp_dis     (cmp_dis),
-      .st_eval_a_q (st_eval_a_q),
-      .st_eval_b_q (st_eval_b_q),
-      .err_act_q   (dut_act),
-      .err_p_q     (dut_p),
-      .err_n_q     (dut_n),
-      .err_fatal_q (dut_fatal),
-      .err_mis_q   (dut_mis),
-      .err_grp_q   (dut_grp),
-      .err_cyc_q   (dut_cyc),
-      .err_fault_q (dut_fault),
-      .err_cnt_q   (dut_cnt),
-      .err_dis_any (dut_dis_any)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .lsc_cmp_en      (lsc_cmp_en),
+      .regs_en         (regs_en),
+      .regs_en_n       (regs_en_n),
+      .regs_gmask      (regs_gmask),
+      .regs_gmask_n    (regs_gmask_n),
+      .cmp_mis_a_q     (cmp_mis_a_q),
+      .cmp_eq_b_q      (cmp_eq_b_q),
+      .cmp_dis         (cmp_dis),
+      .st_eval_a_q     (st_eval_a_q),
+      .st_eval_b_q     (st_eval_b_q),
+      .err_act_q       (dut_act),
+      .err_p_q         (dut_p),
+      .err_n_q         (dut_n),
+      .err_fatal_q     (dut_fatal),
+      .regs_mis_clr    (mis_clr),
+      .regs_gsticky_clr(gst_clr),
+      .err_fault_q     (dut_fault),
+      .err_cnt_q       (dut_cnt),
+      .err_dis_any     (dut_dis_any),
+      .err_mis_st_q    (dut_mis_st),
+      .err_gsticky_q   (dut_gst),
+      .err_first_grp_q (dut_fgrp),
+      .err_first_cyc_q (dut_fcyc)
   );
   lsc_ref_err #(
       .G(G)
   ) u_ref (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .lsc_cmp_en  (lsc_cmp_en),
-      .regs_en     (regs_en),
-      .regs_en_n   (regs_en_n),
-      .regs_gmask  (regs_gmask),
-      .regs_gmask_n(regs_gmask_n),
-      .cmp_mis_a_q (cmp_mis_a_q),
-      .cmp_eq_b_q  (cmp_eq_b_q),
-      .cmp_dis     (cmp_dis),
-      .st_eval_a_q (st_eval_a_q),
-      .st_eval_b_q (st_eval_b_q),
-      .err_act_q   (ref_act),
-      .err_p_q     (ref_p),
-      .err_n_q     (ref_n),
-      .err_fatal_q (ref_fatal),
-      .err_mis_q   (ref_mis),
-      .err_grp_q   (ref_grp),
-      .err_cyc_q   (ref_cyc),
-      .err_fault_q (ref_fault),
-      .err_cnt_q   (ref_cnt),
-      .err_dis_any (ref_dis_any)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .lsc_cmp_en      (lsc_cmp_en),
+      .regs_en         (regs_en),
+      .regs_en_n       (regs_en_n),
+      .regs_gmask      (regs_gmask),
+      .regs_gmask_n    (regs_gmask_n),
+      .cmp_mis_a_q     (cmp_mis_a_q),
+      .cmp_eq_b_q      (cmp_eq_b_q),
+      .cmp_dis         (cmp_dis),
+      .st_eval_a_q     (st_eval_a_q),
+      .st_eval_b_q     (st_eval_b_q),
+      .err_act_q       (ref_act),
+      .err_p_q         (ref_p),
+      .err_n_q         (ref_n),
+      .err_fatal_q     (ref_fatal),
+      .regs_mis_clr    (mis_clr),
+      .regs_gsticky_clr(gst_clr),
+      .err_fault_q     (ref_fault),
+      .err_cnt_q       (ref_cnt),
+      .err_dis_any     (ref_dis_any),
+      .err_mis_st_q    (ref_mis_st),
+      .err_gsticky_q   (ref_gst),
+      .err_first_grp_q (ref_fgrp),
+      .err_first_cyc_q (ref_fcyc)
   );
 
   function automatic logic near(input logic [31:0] a, input logic [31:0] b);
@@ -116,6 +134,21 @@ module tb_lsc_err;
     check(dut_dis_any === ref_dis_any, "err_dis_any differs from the model");
     if (dut_mis)
       check(dut_cyc === ref_cyc, $sformatf("err_cyc_q %0d, model %0d", dut_cyc, ref_cyc));
+    check({dut_mis_st, dut_gst, dut_fgrp, dut_fcyc} === {ref_mis_st, ref_gst, ref_fgrp, ref_fcyc},
+          $sformatf(
+          "sticky %b gsticky %b first %b %0d, model %b %b %b %0d",
+          dut_mis_st,
+          dut_gst,
+          dut_fgrp,
+          dut_fcyc,
+          ref_mis_st,
+          ref_gst,
+          ref_fgrp,
+          ref_fcyc
+          ));
+    // the register bank's W1C pulses, now and then, also with a mismatch arriving
+    mis_clr <= ($urandom % 12) == 0;
+    gst_clr <= (($urandom % 12) == 0) ? G'($urandom) : '0;
     check(near(dut_cnt, ref_cnt), $sformatf("err_cnt_q %0d, model %0d", dut_cnt, ref_cnt));
     faults_seen += dut_fault;
     mis_seen += dut_mis;
@@ -164,6 +197,8 @@ module tb_lsc_err;
     cmp_eq_b_q = '1;
     st_eval_a_q = 1'b0;
     st_eval_b_q = 1'b0;
+    mis_clr = 1'b0;
+    gst_clr = '0;
     fault_pct = 0;
     mis_pct = 0;
     en_pct = 5;

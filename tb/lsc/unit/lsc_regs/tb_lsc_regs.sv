@@ -1,5 +1,6 @@
 // Unit bench of lsc_regs: random legal and illegal APB4 transfers (any address, misaligned,
-// read-only, out-of-range and busy ST_BIT writes, random strobes, W1C clears, back to back)
+// read-only, out-of-range and busy ST_BIT writes, random strobes, W1C clears, back to back,
+// PENABLE and the others moving while PSEL is low)
 // against random error and self-test pulses; every output, PRDATA in every cycle included,
 // against the model, in the pair's configuration (W 181, G 7, DELAY 2).
 `timescale 1ns / 1ps
@@ -23,8 +24,13 @@ module tb_lsc_regs;
   logic [31:0] err_cyc_q, err_cnt_q;
   logic st_busy_q, st_done_q;
   logic [G-1:0] st_fail_q;
-  logic [6+2*G+8*G-1:0] dut_out;
-  logic [6+2*G+8*G-1:0] ref_out;
+  logic [5+3*G+8*G-1:0] dut_out;
+  logic [5+3*G+8*G-1:0] ref_out;
+  // the state lsc_err keeps for the bank, emulated from random pulses and the bank's W1C pulses
+  logic err_mis_st_q;
+  logic [G-1:0] err_gsticky_q;
+  logic [G-1:0] err_first_grp_q;
+  logic [31:0] err_first_cyc_q;
 
   lsc_tb_apb u_apb (
       .clk    (clk),
@@ -47,37 +53,40 @@ module tb_lsc_regs;
       .DELAY(2),
       .GROUP_END(GEND)
   ) u_dut (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .PSEL         (psel),
-      .PENABLE      (penable),
-      .PWRITE       (pwrite),
-      .PADDR        (paddr),
-      .PWDATA       (pwdata),
-      .PSTRB        (pstrb),
-      .PPROT        (pprot),
-      .PRDATA       (prdata),
-      .PREADY       (pready),
-      .PSLVERR      (pslverr),
-      .err_act_q    (err_act_q),
-      .err_p_q      (err_p_q),
-      .err_n_q      (err_n_q),
-      .err_fatal_q  (err_fatal_q),
-      .err_mis_q    (err_mis_q),
-      .err_grp_q    (err_grp_q),
-      .err_cyc_q    (err_cyc_q),
-      .err_fault_q  (err_fault_q),
-      .err_cnt_q    (err_cnt_q),
-      .st_busy_q    (st_busy_q),
-      .st_done_q    (st_done_q),
-      .st_fail_q    (st_fail_q),
-      .regs_irq_q   (dut_out[0]),
-      .regs_en      (dut_out[1]),
-      .regs_en_n    (dut_out[2]),
-      .regs_gmask   (dut_out[3+:G]),
-      .regs_gmask_n (dut_out[3+G+:G]),
-      .regs_st_start(dut_out[3+2*G]),
-      .regs_st_bit  (dut_out[4+2*G+:8*G])
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .PSEL            (psel),
+      .PENABLE         (penable),
+      .PWRITE          (pwrite),
+      .PADDR           (paddr),
+      .PWDATA          (pwdata),
+      .PSTRB           (pstrb),
+      .PPROT           (pprot),
+      .PRDATA          (prdata),
+      .PREADY          (pready),
+      .PSLVERR         (pslverr),
+      .err_act_q       (err_act_q),
+      .err_p_q         (err_p_q),
+      .err_n_q         (err_n_q),
+      .err_fatal_q     (err_fatal_q),
+      .err_mis_st_q    (err_mis_st_q),
+      .err_gsticky_q   (err_gsticky_q),
+      .err_first_grp_q (err_first_grp_q),
+      .err_first_cyc_q (err_first_cyc_q),
+      .err_fault_q     (err_fault_q),
+      .err_cnt_q       (err_cnt_q),
+      .st_busy_q       (st_busy_q),
+      .st_done_q       (st_done_q),
+      .st_fail_q       (st_fail_q),
+      .regs_irq_q      (dut_out[0]),
+      .regs_en         (dut_out[1]),
+      .regs_en_n       (dut_out[2]),
+      .regs_gmask      (dut_out[3+:G]),
+      .regs_gmask_n    (dut_out[3+G+:G]),
+      .regs_st_start   (dut_out[3+2*G]),
+      .regs_st_bit     (dut_out[4+2*G+:8*G]),
+      .regs_mis_clr    (dut_out[4+2*G+8*G]),
+      .regs_gsticky_clr(dut_out[5+2*G+8*G+:G])
   );
   lsc_ref_regs #(
       .W(W),
@@ -85,39 +94,56 @@ module tb_lsc_regs;
       .DELAY(2),
       .GROUP_END(GEND)
   ) u_ref (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .psel         (psel),
-      .penable      (penable),
-      .pwrite       (pwrite),
-      .paddr        (paddr),
-      .pwdata       (pwdata),
-      .pstrb        (pstrb),
-      .prdata       (ref_prdata),
-      .pready       (ref_pready),
-      .pslverr      (ref_pslverr),
-      .err_act_q    (err_act_q),
-      .err_p_q      (err_p_q),
-      .err_n_q      (err_n_q),
-      .err_fatal_q  (err_fatal_q),
-      .err_mis_q    (err_mis_q),
-      .err_grp_q    (err_grp_q),
-      .err_cyc_q    (err_cyc_q),
-      .err_fault_q  (err_fault_q),
-      .err_cnt_q    (err_cnt_q),
-      .st_busy_q    (st_busy_q),
-      .st_done_q    (st_done_q),
-      .st_fail_q    (st_fail_q),
-      .regs_irq_q   (ref_out[0]),
-      .regs_en      (ref_out[1]),
-      .regs_en_n    (ref_out[2]),
-      .regs_gmask   (ref_out[3+:G]),
-      .regs_gmask_n (ref_out[3+G+:G]),
-      .regs_st_start(ref_out[3+2*G]),
-      .regs_st_bit  (ref_out[4+2*G+:8*G])
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .psel            (psel),
+      .penable         (penable),
+      .pwrite          (pwrite),
+      .paddr           (paddr),
+      .pwdata          (pwdata),
+      .pstrb           (pstrb),
+      .prdata          (ref_prdata),
+      .pready          (ref_pready),
+      .pslverr         (ref_pslverr),
+      .err_act_q       (err_act_q),
+      .err_p_q         (err_p_q),
+      .err_n_q         (err_n_q),
+      .err_fatal_q     (err_fatal_q),
+      .err_mis_st_q    (err_mis_st_q),
+      .err_gsticky_q   (err_gsticky_q),
+      .err_first_grp_q (err_first_grp_q),
+      .err_first_cyc_q (err_first_cyc_q),
+      .err_fault_q     (err_fault_q),
+      .err_cnt_q       (err_cnt_q),
+      .st_busy_q       (st_busy_q),
+      .st_done_q       (st_done_q),
+      .st_fail_q       (st_fail_q),
+      .regs_irq_q      (ref_out[0]),
+      .regs_en         (ref_out[1]),
+      .regs_en_n       (ref_out[2]),
+      .regs_gmask      (ref_out[3+:G]),
+      .regs_gmask_n    (ref_out[3+G+:G]),
+      .regs_st_start   (ref_out[3+2*G]),
+      .regs_st_bit     (ref_out[4+2*G+:8*G]),
+      .regs_mis_clr    (ref_out[4+2*G+8*G]),
+      .regs_gsticky_clr(ref_out[5+2*G+8*G+:G])
   );
-  assign dut_out[$bits(dut_out)-1:4+2*G+8*G] = '0;
-  assign ref_out[$bits(ref_out)-1:4+2*G+8*G] = '0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_mis_st_q <= 1'b0;
+      err_gsticky_q <= '0;
+      err_first_grp_q <= '0;
+      err_first_cyc_q <= 32'd0;
+    end else begin
+      err_mis_st_q  <= (err_mis_st_q & ~dut_out[4+2*G+8*G]) | err_mis_q;
+      err_gsticky_q <= (err_gsticky_q & ~dut_out[5+2*G+8*G+:G]) | (err_mis_q ? err_grp_q : '0);
+      if (err_mis_q && (!err_mis_st_q || dut_out[4+2*G+8*G])) begin
+        err_first_grp_q <= err_grp_q;
+        err_first_cyc_q <= err_cyc_q;
+      end
+    end
+  end
 
   integer pulse_pct;
   always @(negedge clk) begin
@@ -177,6 +203,8 @@ module tb_lsc_regs;
     unit_start("tb_lsc_regs");
     u_apb.reseed(seed);
     u_apb.idle_max = 2;
+    // bad input: PENABLE and the rest moving while PSEL is low must change nothing
+    u_apb.idle_noise = 1'b1;
     pulse_pct = 5;
     {err_act_q, err_p_q, err_n_q, err_fatal_q, err_mis_q, err_fault_q} = 6'b001000;
     err_grp_q = '0;
