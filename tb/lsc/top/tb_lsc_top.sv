@@ -552,12 +552,17 @@ module tb_lsc_top #(
 
   // ST_BIT writes at every distance from a START: refused with no state change while the
   // self-test runs (the decision of the setup phase), written after (lockstep comparator
-  // specification, section 8.1); read back through the model comparison.
+  // specification, section 8.1); read back through the model comparison. The value is in range
+  // for the groups of ST_BIT0 in the pair's configuration (offset 1 in AW and AR, 0 elsewhere).
   task automatic scen_st_busy_edge();
     integer gap;
     integer k;
+    integer refused;
+    integer taken;
     logic [31:0] data;
     logic err;
+    refused = 0;
+    taken   = 0;
     enable_compare();
     for (k = 0; k < 4; k = k + 1) begin
       for (gap = 0; gap <= 6; gap = gap + 1) begin
@@ -565,14 +570,17 @@ module tb_lsc_top #(
         u_apb.idle_max = 0;
         wr_ok(LSC_A_ST_CTRL, 32'(1 << LSC_F_ST_START));
         cycles(gap);
-        u_apb.write(LSC_A_ST_BIT0, 32'h0101_0101, err);
+        u_apb.write(LSC_A_ST_BIT0, 32'h0100_0001, err);
         rd(LSC_A_ST_BIT0, data);
-        check(err ? (data == 0) : (data == 32'h0101_0101), $sformatf(
+        check(err ? (data == 0) : (data == 32'h0100_0001), $sformatf(
               "ST_BIT0 write %0d cycles after START: PSLVERR %b, reads 0x%08h", gap, err, data));
+        if (err) refused = refused + 1;
+        else taken = taken + 1;
         u_apb.idle_max = 2;
         cycles(8);
       end
     end
+    check(refused > 0 && taken > 0, $sformatf("%0d writes refused, %0d taken", refused, taken));
   endtask
 
   // Reset in operation: during transfers, during the self-test, after fatal.
@@ -619,7 +627,9 @@ module tb_lsc_top #(
     logic [3:0] strb;
     logic [31:0] rdata;
     logic err;
-    u_apb.idle_max = 1;
+    u_apb.idle_max   = 1;
+    // bad input too: PENABLE and the other signals moving while PSEL is low
+    u_apb.idle_noise = 1'b1;
     for (k = 0; k < 1500; k = k + 1) begin
       case ($urandom % 8)
         0: addr = 12'(rand_range(0, 4095));
@@ -643,6 +653,7 @@ module tb_lsc_top #(
       if (($urandom % 97) == 0) lsc_cmp_en <= ~lsc_cmp_en;
     end
     lsc_cmp_en <= 1'b1;
+    u_apb.idle_noise = 1'b0;
     cycles(4);
   endtask
 
