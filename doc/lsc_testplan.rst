@@ -288,3 +288,36 @@ Rows ``LC01`` .. ``LC05`` and ``LD01`` .. ``LD05`` of ``tests/mutants/mutants.ts
 * Whether an ST_BIT write is refused on the busy state of its setup or of its access cycle is
   not fixed; with one APB master the two cannot differ, and the benches keep to that.
 * The engine's own bound checkers are not run through the pair (section 6).
+
+12. Figures of this revision
+============================
+
+As run on this revision of the RTL (Verilator 5.052, SymbiYosys with yices).
+
+=================================  ============================================================
+target                             result
+=================================  ============================================================
+``make lsc-unit-tests``            8 units, seeds 1 and 2; ``unit-lsc_regs`` fails (known
+                                   failure: an ST_BIT write refused with PSLVERR still written)
+``make lsc-top-tests``             30 tests on six builds; ``st_busy_edge_d2`` fails (the same
+                                   defect); the others pass; 665 isolated mismatches measured,
+                                   every one at the specification's edge
+``lsc-top-run/faults_d2``,         5,050 comparator-internal faults injected in each, 5,050
+``faults_d0``                      detected, none silent
+``make lsc-pair-tests``            the 23 tests of ``tb/top/tests.txt`` through the pair, each
+                                   passing its own checks with no mismatch (310,651
+                                   samples compared by the bench in all)
+``make lsc-campaign``              560 flips (280 DCT, 280 FIR; 272 main, 288 shadow): 190
+                                   detected, 370 masked (49 of them leave a reset register
+                                   different at the end of the run, all outputs equal), 0
+                                   undetected, 0 spurious; detected 190 of 190 non-masked
+                                   flips; latency from the flipped engine's first differing
+                                   output: 2 edges for all 105 shadow flips, 4 (DELAY + 2) for
+                                   all 85 main flips; by class (flips / detected): register
+                                   file 105 / 29, accumulators 129 / 25, sequencer 119 / 7,
+                                   controller 99 / 70, bus masters 108 / 59
+``make formal-lsc``                ``lsc_latency``, ``lsc_tworail``, ``lsc_selftest``,
+                                   ``lsc_top``: PASS by k-induction (depth 8 to 14, a few
+                                   seconds each); the four twins pass, seeds 1 and 2
+=================================  ============================================================
+
