@@ -86,7 +86,7 @@ unit               stimulus
 =================================
 
 ``make lsc-top-tests``; list ``tb/lsc/top/tests.txt``; configurations d0 to d4 (W 181, G 7,
-DELAY 0 to 4, the pair's group map) and wide (W 302, G 32 with a 256-bit group, DELAY 1). All
+DELAY 0 to 4, the pair's group map), f2 (d2 with the fault injection) and wide (W 302, G 32 with a 256-bit group, DELAY 1). All
 of them with the model comparison and the bound checkers.
 
 ===============  ==============================================================================
@@ -131,7 +131,7 @@ differing output, ``DELAY`` + 2 after the main's.
 5. Comparator-internal faults
 =============================
 
-``lsc-top-run/faults_d2`` and ``faults_d0``: the lines of the fault table of the specification,
+``lsc-top-run/faults_f2`` (the d2 configuration in a build of its own): the lines of the fault table of the specification,
 section 6, injected from the bench (force and release on nets, a deposit on flops;
 ``tb/lsc/top/tb_lsc_faults.svh``), one fault per run from reset, every bit or group of every
 line. Evidence of a fault: the pair not a code word, a mismatch while the bench injects none,

@@ -1,5 +1,5 @@
 # Coverage of the lockstep comparator, included by the Makefile (make coverage runs it). The lsc
-# unit tests (seeds of UNIT_SEEDS), the lsc_top tests of the d2 and wide configurations of
+# unit tests (seeds of UNIT_SEEDS), the lsc_top tests of the d2, f2 and wide configurations of
 # tb/lsc/top/tests.txt and a short campaign batch on lsc_usp_pair run in builds with line and
 # user coverage; a run counts only when it passes. verilator_coverage merges the data and
 # tb/coverage_report.py measures the line and branch points of rtl/lsc/*.v against COV_GOAL with
@@ -10,9 +10,9 @@ LSC_COV_DIR      := $(COV_DIR)/lsc
 LSC_COV_RTL      := $(wildcard rtl/lsc/*.v)
 LSC_COV_EXCL     := tb/lsc/coverage_exclusions.txt
 LSC_COV_PLAN     := doc/lsc_testplan.rst
-LSC_COV_CFGS     := d2 wide
+LSC_COV_CFGS     := d2 f2 wide
 LSC_COV_TOPS     := $(shell sed -e 's/\#.*//' $(LSC_TOP_LIST) 2>/dev/null | \
-                      awk '$$2 == "d2" || $$2 == "wide" {print $$1}')
+                      awk '$$2 == "d2" || $$2 == "f2" || $$2 == "wide" {print $$1}')
 LSC_COV_CAMP     := +seed=3 +first=0 +flips=24
 LSC_COV_INPUTS   := $(LSC_COV_EXCL) $(LSC_COV_PLAN) $(COV_REPORT) $(LSC_TOP_LIST) $(LSC_FILELIST) \
                     $(LSC_PAIR_FILELIST) $(LSC_COV_RTL) \
@@ -37,7 +37,7 @@ coverage-lsc:
 coverage-lsc-inputs:
 	@missing=0; for f in $(LSC_COV_INPUTS); do \
 	  [ -f $$f ] || { echo "coverage-lsc: missing input $$f"; missing=1; }; done; \
-	[ -n "$(LSC_COV_TOPS)" ] || { echo "coverage-lsc: no d2 or wide tests in $(LSC_TOP_LIST)"; \
+	[ -n "$(LSC_COV_TOPS)" ] || { echo "coverage-lsc: no d2, f2 or wide tests in $(LSC_TOP_LIST)"; \
 	  missing=1; }; \
 	for f in $(LSC_COV_RTL); do grep -qx "$$f" $(LSC_PAIR_FILELIST) || \
 	  { echo "coverage-lsc: $$f is not in $(LSC_PAIR_FILELIST)"; missing=1; }; done; \

@@ -41,9 +41,11 @@ $(addprefix unit-,$(LSC_UNIT_TESTS)): unit-%:
 
 # ------------------------------------------------------------------ lsc_top alone
 # Configurations: d<N> is the pair's (W 181, G 7) with DELAY N; wide is W 302, G 32, DELAY 1.
-# The d0 and d2 builds also hold the comparator fault injection (LSC_TB_FAULTS).
-lsc_cfg_flags = $(if $(filter wide,$(1)),+define+LSC_TB_WIDE -GDELAY=1,-GDELAY=$(patsubst d%,%,$(1))) \
-                $(if $(filter d0 d2,$(1)),+define+LSC_TB_FAULTS)
+# f<N>: the d<N> configuration with the comparator fault injection (LSC_TB_FAULTS), a build
+# of its own as it is several times larger.
+lsc_cfg_flags = $(if $(filter wide,$(1)),+define+LSC_TB_WIDE -GDELAY=1, \
+                  -GDELAY=$(patsubst f%,%,$(patsubst d%,%,$(1)))) \
+                $(if $(filter f%,$(1)),+define+LSC_TB_FAULTS)
 
 lsc-top-build: $(foreach c,$(LSC_TOP_CFGS),$(LSC_BUILD)/top/$(c)/sim)
 

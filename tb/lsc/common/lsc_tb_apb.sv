@@ -83,7 +83,8 @@ module lsc_tb_apb #(
         if (idle_noise) begin
           penable = 1'(draw(2));
           pwrite  = 1'(draw(2));
-          paddr   = ADDR_W'(draw(1 << ADDR_W));
+          // mostly the registers' own addresses, so that an access taken by mistake shows
+          paddr   = (draw(4) == 0) ? ADDR_W'(draw(1 << ADDR_W)) : ADDR_W'(4 * draw(24));
           pwdata  = 32'(draw(1 << 30));
           pstrb   = 4'(draw(16));
         end

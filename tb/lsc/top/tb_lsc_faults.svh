@@ -326,7 +326,7 @@ task automatic scen_faults();
   compare_on = 1'b0;  // the model is fault-free; the pins are judged by the evidence rules
   vec_pct = 100;
 `ifdef LSC_TB_SVA
-  $assertoff(0, tb_lsc_top.u_dut.u_err_chk);
+  tb_lsc_top.u_dut.u_err_chk.faults_injected = 1'b1;
 `endif
   fl_total  = 0;
   fl_shown  = 0;
@@ -362,6 +362,6 @@ task automatic scen_faults();
            fl_shown, fl_silent);
   check(fl_total > 0 && fl_silent == 0, "comparator faults not detected");
 `ifdef LSC_TB_SVA
-  $asserton(0, tb_lsc_top.u_dut.u_err_chk);
+  tb_lsc_top.u_dut.u_err_chk.faults_injected = 1'b0;
 `endif
 endtask
