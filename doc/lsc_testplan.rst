@@ -299,11 +299,12 @@ target                             result
 =================================  ============================================================
 ``make lsc-unit-tests``            8 units, seeds 1 and 2; ``unit-lsc_regs`` fails (known
                                    failure: an ST_BIT write refused with PSLVERR still written)
-``make lsc-top-tests``             30 tests on six builds; ``st_busy_edge_d2`` fails (the same
+``make lsc-top-tests``             29 tests on seven builds; ``st_busy_edge_d2`` fails (the same
                                    defect); the others pass; 665 isolated mismatches measured,
                                    every one at the specification's edge
-``lsc-top-run/faults_d2``,         5,050 comparator-internal faults injected in each, 5,050
-``faults_d0``                      detected, none silent
+``lsc-top-run/faults_f2``          5,050 comparator-internal faults injected, 5,050 detected,
+                                   none silent (the same on DELAY 0 before the fault injection
+                                   got a build of its own)
 ``make lsc-pair-tests``            the 23 tests of ``tb/top/tests.txt`` through the pair, each
                                    passing its own checks with no mismatch (310,651
                                    samples compared by the bench in all)

@@ -215,6 +215,17 @@ module tb_lsc_regs;
     @(negedge clk);
     rst_n = 1'b1;
     cycles(2);
+    // directed first: ST_BIT0 written 0 to 6 cycles after a START, so that its setup and
+    // access phases fall on both sides of the end of the self-test (refused: no state change)
+    for (k = 0; k <= 6; k = k + 1) begin
+      u_apb.idle_max = 0;
+      u_apb.write(LSC_A_ST_CTRL, 32'(1 << LSC_F_ST_START), err);
+      cycles(k);
+      u_apb.write(LSC_A_ST_BIT0, 32'h0100_0001 + 32'(k % 2), err);
+      u_apb.read(LSC_A_ST_BIT0, rdata, err);
+      u_apb.idle_max = 2;
+      cycles(8);
+    end
     for (k = 0; k < 6000; k = k + 1) begin
       case ($urandom % 10)
         0: addr = 12'(rand_range(0, 4095));
