@@ -1027,8 +1027,9 @@ Testbench models, in plain modules so that the top bench runs in Verilator and I
   integrators, one-bit quantizer, double precision), driven by sine plus uniform noise,
   amplitude up to 0.9 of full scale; its bitstreams are written to files and replayed by the
   bench's per-channel source (in Manchester mode coded by the source, 4.3). Per channel: mode,
-  rate (internal: MCLK_DIV; external: own period >= 4 cycles, own phase), output delay after its clock edge, clock loss (clock held) and stuck
-  data injected on command. The bench records every bit with its sample edge *s_k*.
+  rate (internal: MCLK_DIV; external: own period >= 4 cycles, own phase), output delay after
+  its clock edge, clock loss (clock held) and stuck data injected on command. The bench records
+  every bit with its sample edge *s_k*.
 * a stream sink with random back-pressure (``+ready_pct``), checking valid/payload hold;
 * an APB4 master with random legal and illegal accesses (undefined addresses, misaligned,
   read-only, locked, out-of-range fields, partial strobes), checking PRDATA and PSLVERR against a
