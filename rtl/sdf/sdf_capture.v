@@ -1,17 +1,20 @@
 // Sigma-delta front end bit capture of one channel (sigma-delta front end specification, 4):
 // internal mode takes the data at the clock generator's strobe, external mode at the detected
-// active edge of the synchronized modulator clock; both capture three edges after the sample.
+// active edge of the synchronized modulator clock, Manchester mode the decoder's bit; all three
+// capture three edges after the sample.
 module sdf_capture (
-    input  wire clk,
-    input  wire rst_n,
-    input  wire regs_en,
-    input  wire regs_mode,
-    input  wire regs_ckpol,
-    input  wire clkgen_strobe_q,
-    input  wire sync_mdat_q,
-    input  wire sync_mclk_q,
-    output reg  cap_valid_q,
-    output reg  cap_bit_q
+    input wire clk,
+    input wire rst_n,
+    input wire regs_en,
+    input wire [1:0] regs_mode,
+    input wire regs_ckpol,
+    input wire clkgen_strobe_q,
+    input wire sync_mdat_q,
+    input wire sync_mclk_q,
+    input wire mdec_take_q,
+    input wire mdec_bit_q,
+    output reg cap_valid_q,
+    output reg cap_bit_q
 );
   // verilator lint_off UNUSEDPARAM
   // shared definitions: each unit uses only a subset
@@ -27,11 +30,14 @@ module sdf_capture (
   wire cap_prev_active;
   wire cap_ext_edge;
   wire cap_take;
+  wire cap_bit;
 
   assign cap_clk_active = (sync_mclk_q != regs_ckpol);
   assign cap_prev_active = (cap_mclk_prev_q != regs_ckpol);
   assign cap_ext_edge = cap_clk_active && !cap_prev_active;
-  assign cap_take = regs_en && ((regs_mode == SDF_MODE_EXT) ? cap_ext_edge : clkgen_strobe_q);
+  assign cap_take = regs_en && ((regs_mode == SDF_MODE_EXT) ? cap_ext_edge
+      : (regs_mode == SDF_MODE_MAN) ? mdec_take_q : clkgen_strobe_q);
+  assign cap_bit = (regs_mode == SDF_MODE_MAN) ? mdec_bit_q : cap_mdat_dly_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -44,7 +50,7 @@ module sdf_capture (
       cap_mclk_prev_q <= sync_mclk_q;
       cap_valid_q <= cap_take;
       if (cap_take) begin
-        cap_bit_q <= cap_mdat_dly_q;
+        cap_bit_q <= cap_bit;
       end
     end
   end
