@@ -1,6 +1,7 @@
 // Sigma-delta front end data-filter integrators of one channel (sigma-delta front end
 // specification, 5.2 and 5.3): N cascaded 33-bit integrators at the bit rate, one per pipeline
-// stage, decimation count, and the snapshot of I_N with its tags that requests the comb.
+// stage, decimation count, the snapshot of I_N with its tags that requests the comb, the
+// request's age for the comb's fixed latency, and the output boundary for the staged offset set.
 module sdf_integ (
     input  wire        clk,
     input  wire        rst_n,
@@ -13,11 +14,13 @@ module sdf_integ (
     input  wire        cap_bit_q,
     input  wire        comb_ack,
     output reg         integ_req_q,
+    output reg  [ 2:0] integ_age_q,
     output reg  [32:0] integ_snap_q,
     output reg         integ_newest_q,
     output reg         integ_fresh_q,
     output reg         integ_emit_q,
-    output reg         integ_first_q
+    output reg         integ_first_q,
+    output reg         integ_bound_q
 );
   // verilator lint_off UNUSEDPARAM
   // shared definitions: each unit uses only a subset
@@ -30,6 +33,7 @@ module sdf_integ (
   localparam integer INTEG_OUTS_W = 3;  // output index m, saturating at N (<= 4)
   localparam [INTEG_W-1:0] INTEG_PLUS_ONE = 1;
   localparam [INTEG_W-1:0] INTEG_MINUS_ONE = {INTEG_W{1'b1}};
+  localparam [SDF_AGE_W-1:0] INTEG_AGE_MAX = SDF_AGE_MAX[SDF_AGE_W-1:0];
 
   // Run state: started (not waiting for a sync event), and a (re)start that the next bit opens.
   reg                          integ_started_q;
@@ -62,6 +66,7 @@ module sdf_integ (
   wire [INTEG_NST*INTEG_W-1:0] integ_acc_in;
   wire [INTEG_NST*INTEG_W-1:0] integ_acc_new;
   wire [INTEG_NST*INTEG_W-1:0] integ_acc_next;
+  wire                         integ_snap;
 
   // With SYNC_EN at the start the filter waits for a sync event; clearing SYNC_EN ends the wait.
   assign integ_start_evt = regs_run && !integ_started_q && (!regs_sync_en || regs_sync_pulse);
@@ -82,9 +87,12 @@ module sdf_integ (
       integ_restart_q <= 1'b0;
       integ_phase_q   <= {INTEG_RATIO_W{1'b0}};
       integ_outs_q    <= {INTEG_OUTS_W{1'b0}};
+      integ_bound_q   <= 1'b0;
     end else begin
       integ_started_q <= regs_run && (integ_started_q || integ_start_evt);
       integ_restart_q <= regs_run && integ_bit0 && !integ_take;
+      // the last bit of every output window, emitted or not, closes an output boundary
+      integ_bound_q   <= integ_take && integ_last;
       if (integ_take) begin
         integ_phase_q <= integ_last ? {INTEG_RATIO_W{1'b0}} : integ_phase + 1'b1;
         if (integ_last && (integ_outs != regs_ord)) begin
@@ -145,7 +153,19 @@ module sdf_integ (
   end
 
   // Snapshot of I_N (the last stage) at the last bit of a window; the request holds until the
-  // comb takes it, and a stop drops it.
+  // comb takes it, and a stop drops it. The age counts the cycles it has waited.
+  assign integ_snap = integ_tag_vld_q[INTEG_NST-1] && regs_run && integ_tag_last_q[INTEG_NST-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      integ_age_q <= {SDF_AGE_W{1'b0}};
+    end else if (integ_snap) begin
+      integ_age_q <= {SDF_AGE_W{1'b0}};
+    end else if (integ_req_q && (integ_age_q != INTEG_AGE_MAX)) begin
+      integ_age_q <= integ_age_q + 1'b1;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       integ_req_q    <= 1'b0;
@@ -154,7 +174,7 @@ module sdf_integ (
       integ_fresh_q  <= 1'b0;
       integ_emit_q   <= 1'b0;
       integ_first_q  <= 1'b0;
-    end else if (integ_tag_vld_q[INTEG_NST-1] && regs_run && integ_tag_last_q[INTEG_NST-1]) begin
+    end else if (integ_snap) begin
       integ_req_q    <= 1'b1;
       integ_snap_q   <= integ_acc_q[(INTEG_NST-1)*INTEG_W+:INTEG_W];
       integ_newest_q <= integ_tag_bit_q[INTEG_NST-1];
