@@ -1,6 +1,7 @@
 // Sigma-delta front end comparator filter of one channel (sigma-delta front end
 // specification, section 6): sinc 1..3 with ratio 1..32 in 16-bit integrators and combs, one
-// operation per stage, and the HI and LO flags with hysteresis, seven edges after the capture.
+// operation per stage, the over and under decisions of each flag for the event filters and the
+// HI and LO flags with hysteresis, seven edges after the capture.
 module sdf_cmp (
     input  wire        clk,
     input  wire        rst_n,
@@ -12,6 +13,12 @@ module sdf_cmp (
     input  wire [15:0] regs_hyst,
     input  wire        cap_valid_q,
     input  wire        cap_bit_q,
+    output wire        cmp_bound_q,
+    output reg         cmp_dec_q,
+    output reg         cmp_hi_over_q,
+    output reg         cmp_hi_under_q,
+    output reg         cmp_lo_over_q,
+    output reg         cmp_lo_under_q,
     output reg         cmp_hi_q,
     output reg         cmp_lo_q
 );
@@ -73,6 +80,10 @@ module sdf_cmp (
   wire [SDF_CMP_CMP_W-1:0] cmp_hi_clear_at;
   wire [SDF_CMP_CMP_W-1:0] cmp_lo_clear_at;
   wire                     cmp_compare;
+  wire                     cmp_hi_over;
+  wire                     cmp_hi_under;
+  wire                     cmp_lo_over;
+  wire                     cmp_lo_under;
 
   // ---------------------------------------------------------------- stage 0: bit, decimation
   assign cmp_take   = cap_valid_q && regs_run;
@@ -198,6 +209,15 @@ module sdf_cmp (
   assign cmp_lo_clear_at = cmp_thr_lo + cmp_hyst;
   assign cmp_compare = cmp_c_vld_q[CMP_NST-1] && cmp_c_cmpd_q[CMP_NST-1];
 
+  assign cmp_hi_over = ($signed(cmp_value) >= $signed(cmp_thr_hi));
+  assign cmp_hi_under = ($signed(cmp_value) < $signed(cmp_hi_clear_at));
+  assign cmp_lo_over = ($signed(cmp_value) <= $signed(cmp_thr_lo));
+  assign cmp_lo_under = ($signed(cmp_value) > $signed(cmp_lo_clear_at));
+
+  // Every output at the compare stage, compared or not, is a boundary of the threshold set: the
+  // register bank commits a staged set at this compare edge, after this output has used the old.
+  assign cmp_bound_q = cmp_c_vld_q[CMP_NST-1];
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cmp_hi_q <= 1'b0;
@@ -206,15 +226,34 @@ module sdf_cmp (
       cmp_hi_q <= 1'b0;
       cmp_lo_q <= 1'b0;
     end else if (cmp_compare) begin
-      if (!cmp_hi_q && ($signed(cmp_value) >= $signed(cmp_thr_hi))) begin
+      if (!cmp_hi_q && cmp_hi_over) begin
         cmp_hi_q <= 1'b1;
-      end else if (cmp_hi_q && ($signed(cmp_value) < $signed(cmp_hi_clear_at))) begin
+      end else if (cmp_hi_q && cmp_hi_under) begin
         cmp_hi_q <= 1'b0;
       end
-      if (!cmp_lo_q && ($signed(cmp_value) <= $signed(cmp_thr_lo))) begin
+      if (!cmp_lo_q && cmp_lo_over) begin
         cmp_lo_q <= 1'b1;
-      end else if (cmp_lo_q && ($signed(cmp_value) > $signed(cmp_lo_clear_at))) begin
+      end else if (cmp_lo_q && cmp_lo_under) begin
         cmp_lo_q <= 1'b0;
+      end
+    end
+  end
+
+  // Decisions of the compared output for the event filters, with their one-cycle strobe.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmp_dec_q      <= 1'b0;
+      cmp_hi_over_q  <= 1'b0;
+      cmp_hi_under_q <= 1'b0;
+      cmp_lo_over_q  <= 1'b0;
+      cmp_lo_under_q <= 1'b0;
+    end else begin
+      cmp_dec_q <= regs_run && cmp_compare;
+      if (cmp_compare) begin
+        cmp_hi_over_q  <= cmp_hi_over;
+        cmp_hi_under_q <= cmp_hi_under;
+        cmp_lo_over_q  <= cmp_lo_over;
+        cmp_lo_under_q <= cmp_lo_under;
       end
     end
   end
