@@ -1,6 +1,7 @@
 // Sigma-delta front end supervision of one channel (sigma-delta front end specification,
-// section 7): missing-clock timeout from the last capture, and the run length of equal bits
-// for stuck data. Both flags are live; the register bank makes them sticky.
+// section 7): missing-clock timeout from the last capture, the run length of equal bits for
+// stuck data, and the Manchester decoder's errors as events. The flags are live; the register
+// bank makes them sticky and counts the decode errors.
 module sdf_supervise (
     input  wire        clk,
     input  wire        rst_n,
@@ -9,8 +10,10 @@ module sdf_supervise (
     input  wire [ 7:0] regs_stuck_n,
     input  wire        cap_valid_q,
     input  wire        cap_bit_q,
+    input  wire        mdec_err_q,
     output reg         sup_loss_q,
-    output reg         sup_stuck_q
+    output reg         sup_stuck_q,
+    output reg         sup_mderr_q
 );
   // verilator lint_off UNUSEDPARAM
   // shared definitions: each unit uses only a subset
@@ -39,8 +42,10 @@ module sdf_supervise (
       sup_run_q      <= {SDF_STUCK_W{1'b0}};
       sup_last_bit_q <= 1'b0;
       sup_stuck_q    <= 1'b0;
+      sup_mderr_q    <= 1'b0;
     end else begin
       sup_en_prev_q <= regs_en;
+      sup_mderr_q   <= regs_en && mdec_err_q;
       if (!regs_en) begin
         sup_idle_q  <= {SDF_TIMEOUT_W{1'b0}};
         sup_loss_q  <= 1'b0;
