@@ -1,6 +1,7 @@
 // Sigma-delta front end register bank (sigma-delta front end specification, section 9): APB4
-// slave without wait states, settings locked while a channel runs, sticky status with write one
-// to clear, interrupt enables, the level interrupt and the sync event.
+// slave without wait states, structural settings locked while a channel runs, live settings
+// staged in next sets that the filters' boundaries commit, sticky status with write one to
+// clear, interrupt enables, decode-error counters, the level interrupt and the sync event.
 module sdf_regs (
     input  wire         clk,
     input  wire         rst_n,
@@ -20,16 +21,19 @@ module sdf_regs (
     output wire         PSLVERR,
     // status sources
     input  wire         sync_pin_q,
-    input  wire [  7:0] cmp_hi_q,
-    input  wire [  7:0] cmp_lo_q,
+    input  wire [  7:0] evf_hi,
+    input  wire [  7:0] evf_lo,
     input  wire [  7:0] sup_loss_q,
     input  wire [  7:0] sup_stuck_q,
+    input  wire [  7:0] sup_mderr_q,
     input  wire [  7:0] fifo_drop_q,
     input  wire [  4:0] fifo_level_q,
-    input  wire         comb_valid_q,
-    input  wire [  2:0] comb_chan_q,
-    input  wire [ 15:0] comb_data_q,
-    input  wire         comb_sat_q,
+    input  wire [  7:0] comb_valid_q,
+    input  wire [127:0] comb_data_q,
+    input  wire [  7:0] comb_sat_q,
+    // boundaries of the staged sets
+    input  wire [  7:0] integ_bound_q,
+    input  wire [  7:0] cmp_bound_q,
     output reg          regs_irq_q,
     // settings
     output reg          regs_mclk_en,
@@ -39,9 +43,10 @@ module sdf_regs (
     output reg  [  7:0] regs_cmp_run,
     output reg  [  7:0] regs_sync_en,
     output reg          regs_sync_pulse,
-    output reg  [  7:0] regs_mode,
+    output reg  [ 15:0] regs_mode,
     output reg  [  7:0] regs_ckpol,
     output reg  [ 55:0] regs_sdly,
+    output reg  [ 63:0] regs_mper,
     output reg  [ 23:0] regs_df_ord,
     output reg  [ 63:0] regs_df_ratio_m1,
     output reg  [ 39:0] regs_df_shift,
@@ -51,6 +56,12 @@ module sdf_regs (
     output reg  [127:0] regs_cmp_hyst,
     output reg  [127:0] regs_thr_hi,
     output reg  [127:0] regs_thr_lo,
+    output reg  [  7:0] regs_evf_hi_en,
+    output reg  [ 39:0] regs_evf_hi_w_m1,
+    output reg  [ 39:0] regs_evf_hi_t_m1,
+    output reg  [  7:0] regs_evf_lo_en,
+    output reg  [ 39:0] regs_evf_lo_w_m1,
+    output reg  [ 39:0] regs_evf_lo_t_m1,
     output reg  [127:0] regs_timeout,
     output reg  [ 63:0] regs_stuck_n
 );
@@ -65,11 +76,15 @@ module sdf_regs (
   localparam integer REGS_DRAT_W = SDF_F_DF_RATIO_W;
   localparam integer REGS_CORD_W = SDF_F_CMP_ORD_W;
   localparam integer REGS_CRAT_W = SDF_F_CMP_RATIO_W;
+  localparam integer REGS_EW = SDF_EVF_F_W;
+  localparam integer REGS_MW = SDF_MODE_W;
   localparam integer REGS_THR_LVL_W = SDF_FIFO_LVL_W;
   localparam [REGS_DORD_W-1:0] REGS_DF_ORD_MIN = SDF_DF_ORD_MIN[REGS_DORD_W-1:0];
   localparam [REGS_DORD_W-1:0] REGS_DF_ORD_MAX = SDF_DF_ORD_MAX[REGS_DORD_W-1:0];
   localparam integer REGS_DF_RATIO_M1_MIN_I = SDF_DF_RATIO_MIN - 1;
   localparam [REGS_DRAT_W-1:0] REGS_DF_RATIO_M1_MIN = REGS_DF_RATIO_M1_MIN_I[REGS_DRAT_W-1:0];
+  localparam [SDF_MPER_W-1:0] REGS_MPER_MIN = SDF_MPER_MIN[SDF_MPER_W-1:0];
+  localparam [SDF_MDERR_W-1:0] REGS_MDERR_MAX = {SDF_MDERR_W{1'b1}};
   localparam [REGS_DW-1:0] REGS_ZERO = {REGS_DW{1'b0}};
 
   // ---------------------------------------------------------------- state
@@ -77,9 +92,11 @@ module sdf_regs (
   reg                           regs_pslverr_q;
   reg  [    REGS_THR_LVL_W-1:0] regs_fifo_thr_q;
   reg  [           REGS_DW-1:0] regs_status_q;
-  reg  [           SDF_NCH-1:0] regs_status2_q;
+  reg  [           SDF_NCH-1:0] regs_status2_ovf_q;
+  reg  [           SDF_NCH-1:0] regs_status2_mderr_q;
   reg  [           REGS_DW-1:0] regs_irq_en_q;
   reg  [             SDF_NCH:0] regs_irq_en2_q;  // 7:0 OVF, 8 FIFO level
+  reg  [           SDF_NCH-1:0] regs_irq_en2_mderr_q;
   reg  [           REGS_DW-1:0] regs_live_prev_q;  // live flags one edge earlier
   reg                           regs_pin_prev_q;  // synchronized sync pin one edge earlier
   reg  [           SDF_NCH-1:0] regs_df_en_q;
@@ -103,15 +120,26 @@ module sdf_regs (
   wire                          regs_hit_irq_en;
   wire                          regs_hit_irq_en2;
   wire                          regs_hit_live;
-  wire                          regs_hit_ch;
+  wire                          regs_in_ch;  // first channel block
+  wire                          regs_in_ch2;  // second channel block
+  wire                          regs_hit_ch2;  // a register of the second block
   wire                          regs_mapped;
   wire [           REGS_CW-1:0] regs_ch_idx;
   wire [    SDF_A_CH_OFS_W-1:0] regs_ch_off;
-  wire                          regs_ch_settings;
-  wire                          regs_ch_read_only;
-  wire [       REGS_DORD_W-1:0] regs_new_df_ord;
-  wire [       REGS_DRAT_W-1:0] regs_new_df_ratio;
-  wire [       REGS_CORD_W-1:0] regs_new_cmp_ord;
+  wire                          regs_o_clk;
+  wire                          regs_o_df;
+  wire                          regs_o_cmp;
+  wire                          regs_o_sup;
+  wire                          regs_o_data;
+  wire                          regs_o2_pend;
+  wire                          regs_o2_evf;
+  wire                          regs_o2_df_nxt;
+  wire                          regs_o2_df_ofs_nxt;
+  wire                          regs_o2_cmp_nxt;
+  wire                          regs_o2_cmp_thr_nxt;
+  wire                          regs_o2_mdec;
+  wire [           SDF_NCH-1:0] regs_ch_lock_err;  // per channel: a locked field would change
+  wire [           SDF_NCH-1:0] regs_ch_range_err;  // per channel: a field out of range
   wire                          regs_err_unmapped;
   wire                          regs_err_read_only;
   wire                          regs_err_locked;
@@ -119,6 +147,7 @@ module sdf_regs (
   wire                          regs_err;
   wire                          regs_wr;
   wire [           SDF_NCH-1:0] regs_wr_ch;
+  wire [           SDF_NCH-1:0] regs_wr_ch2;
   // ---------------------------------------------------------------- read words
   wire [           REGS_DW-1:0] regs_live;
   wire [           REGS_DW-1:0] regs_live_rise;
@@ -126,6 +155,7 @@ module sdf_regs (
   wire [           SDF_NCH-1:0] regs_ch_sum;
   wire [           REGS_DW-1:0] regs_rd_global;
   wire [   SDF_NCH*REGS_DW-1:0] regs_ch_rd_word;
+  wire [   SDF_NCH*REGS_DW-1:0] regs_ch2_rd_word;
   wire [           REGS_DW-1:0] regs_rd_word;
   wire [           REGS_DW-1:0] regs_w1c;
   wire [           REGS_DW-1:0] regs_gctrl_w;
@@ -159,39 +189,38 @@ module sdf_regs (
   assign regs_hit_irq_en = (PADDR == SDF_A_IRQ_EN);
   assign regs_hit_irq_en2 = (PADDR == SDF_A_IRQ_EN2);
   assign regs_hit_live = (PADDR == SDF_A_LIVE);
-  assign regs_hit_ch = (PADDR >= SDF_A_CH_BASE) && (PADDR < SDF_A_CH_END);
-  assign regs_mapped = regs_hit_id || regs_hit_gctrl || regs_hit_sync_cmd || regs_hit_fifo_ctrl
-      || regs_hit_fifo_stat || regs_hit_irq_sum || regs_hit_status || regs_hit_status2
-      || regs_hit_irq_en || regs_hit_irq_en2 || regs_hit_live || regs_hit_ch;
+  assign regs_in_ch = (PADDR >= SDF_A_CH_BASE) && (PADDR < SDF_A_CH_END);
+  assign regs_in_ch2 = (PADDR >= SDF_A_CH2_BASE) && (PADDR < SDF_A_CH2_END);
 
-  // Every aligned offset of a channel block is a register. The blocks start at a multiple of
-  // their total size, so the channel index and offset are address bits.
+  // The blocks start at a multiple of their total size, so the channel index and offset are
+  // address bits; every aligned offset of the first block is a register, offsets up to 0x18
+  // of the second.
   assign regs_ch_idx = PADDR[SDF_A_CH_OFS_W+:REGS_CW];
   assign regs_ch_off = PADDR[SDF_A_CH_OFS_W-1:0];
-  assign regs_ch_settings = (regs_ch_off == SDF_O_CLK) || (regs_ch_off == SDF_O_DF)
-      || (regs_ch_off == SDF_O_DF_OFS) || (regs_ch_off == SDF_O_CMP)
-      || (regs_ch_off == SDF_O_CMP_THR) || (regs_ch_off == SDF_O_SUP);
-  assign regs_ch_read_only = (regs_ch_off == SDF_O_DATA);
-
-  // Range checks look at the fields as they would be after the write (unstrobed lanes kept).
-  assign regs_new_df_ord = (regs_df_ord[regs_ch_idx*REGS_DORD_W+:REGS_DORD_W]
-      & ~regs_wmask[SDF_F_DF_ORD_LSB+:REGS_DORD_W])
-      | (PWDATA[SDF_F_DF_ORD_LSB+:REGS_DORD_W] & regs_wmask[SDF_F_DF_ORD_LSB+:REGS_DORD_W]);
-  assign regs_new_df_ratio = (regs_df_ratio_m1[regs_ch_idx*REGS_DRAT_W+:REGS_DRAT_W]
-      & ~regs_wmask[SDF_F_DF_RATIO_LSB+:REGS_DRAT_W])
-      | (PWDATA[SDF_F_DF_RATIO_LSB+:REGS_DRAT_W] & regs_wmask[SDF_F_DF_RATIO_LSB+:REGS_DRAT_W]);
-  assign regs_new_cmp_ord = (regs_cmp_ord[regs_ch_idx*REGS_CORD_W+:REGS_CORD_W]
-      & ~regs_wmask[SDF_F_CMP_ORD_LSB+:REGS_CORD_W])
-      | (PWDATA[SDF_F_CMP_ORD_LSB+:REGS_CORD_W] & regs_wmask[SDF_F_CMP_ORD_LSB+:REGS_CORD_W]);
+  assign regs_o_clk = regs_in_ch && (regs_ch_off == SDF_O_CLK);
+  assign regs_o_df = regs_in_ch && (regs_ch_off == SDF_O_DF);
+  assign regs_o_cmp = regs_in_ch && (regs_ch_off == SDF_O_CMP);
+  assign regs_o_sup = regs_in_ch && (regs_ch_off == SDF_O_SUP);
+  assign regs_o_data = regs_in_ch && (regs_ch_off == SDF_O_DATA);
+  assign regs_o2_pend = regs_in_ch2 && (regs_ch_off == SDF_O2_PEND);
+  assign regs_o2_evf = regs_in_ch2 && (regs_ch_off == SDF_O2_EVF);
+  assign regs_o2_df_nxt = regs_in_ch2 && (regs_ch_off == SDF_O2_DF_NXT);
+  assign regs_o2_df_ofs_nxt = regs_in_ch2 && (regs_ch_off == SDF_O2_DF_OFS_NXT);
+  assign regs_o2_cmp_nxt = regs_in_ch2 && (regs_ch_off == SDF_O2_CMP_NXT);
+  assign regs_o2_cmp_thr_nxt = regs_in_ch2 && (regs_ch_off == SDF_O2_CMP_THR_NXT);
+  assign regs_o2_mdec = regs_in_ch2 && (regs_ch_off == SDF_O2_MDEC);
+  assign regs_hit_ch2 = regs_o2_pend || regs_o2_evf || regs_o2_df_nxt || regs_o2_df_ofs_nxt
+      || regs_o2_cmp_nxt || regs_o2_cmp_thr_nxt || regs_o2_mdec;
+  assign regs_mapped = regs_hit_id || regs_hit_gctrl || regs_hit_sync_cmd || regs_hit_fifo_ctrl
+      || regs_hit_fifo_stat || regs_hit_irq_sum || regs_hit_status || regs_hit_status2
+      || regs_hit_irq_en || regs_hit_irq_en2 || regs_hit_live || regs_in_ch || regs_hit_ch2;
 
   assign regs_err_unmapped = !regs_aligned || !regs_mapped;
   assign regs_err_read_only = PWRITE && (regs_hit_id || regs_hit_fifo_stat || regs_hit_irq_sum
-      || regs_hit_live || (regs_hit_ch && regs_ch_read_only));
-  assign regs_err_locked = PWRITE && regs_hit_ch && regs_ch_settings && regs_ch_en[regs_ch_idx];
-  assign regs_err_range = PWRITE && regs_hit_ch && (((regs_ch_off == SDF_O_DF)
-      && ((regs_new_df_ord < REGS_DF_ORD_MIN) || (regs_new_df_ord > REGS_DF_ORD_MAX)
-      || (regs_new_df_ratio < REGS_DF_RATIO_M1_MIN))) || ((regs_ch_off == SDF_O_CMP)
-      && (regs_new_cmp_ord == {REGS_CORD_W{1'b0}})));
+      || regs_hit_live || regs_o_data || regs_o2_pend || regs_o2_df_nxt || regs_o2_df_ofs_nxt
+      || regs_o2_cmp_nxt || regs_o2_cmp_thr_nxt);
+  assign regs_err_locked = PWRITE && regs_ch_lock_err[regs_ch_idx];
+  assign regs_err_range = PWRITE && regs_ch_range_err[regs_ch_idx];
   assign regs_err = regs_err_unmapped || regs_err_read_only || regs_err_locked || regs_err_range;
 
   // A write acts at the edge that ends its access phase, and only without an error.
@@ -200,13 +229,14 @@ module sdf_regs (
   genvar ch;
   generate
     for (ch = 0; ch < SDF_NCH; ch = ch + 1) begin : g_wr
-      assign regs_wr_ch[ch] = regs_wr && regs_hit_ch && (regs_ch_idx == ch);
+      assign regs_wr_ch[ch]  = regs_wr && regs_in_ch && (regs_ch_idx == ch);
+      assign regs_wr_ch2[ch] = regs_wr && regs_hit_ch2 && (regs_ch_idx == ch);
     end
   endgenerate
 
   // ---------------------------------------------------------------- read words
-  assign regs_live = ({{REGS_DW - SDF_NCH{1'b0}}, cmp_hi_q} << SDF_F_ST_CMP_HI_LSB)
-      | ({{REGS_DW - SDF_NCH{1'b0}}, cmp_lo_q} << SDF_F_ST_CMP_LO_LSB)
+  assign regs_live = ({{REGS_DW - SDF_NCH{1'b0}}, evf_hi} << SDF_F_ST_CMP_HI_LSB)
+      | ({{REGS_DW - SDF_NCH{1'b0}}, evf_lo} << SDF_F_ST_CMP_LO_LSB)
       | ({{REGS_DW - SDF_NCH{1'b0}}, sup_loss_q} << SDF_F_ST_LOSS_LSB)
       | ({{REGS_DW - SDF_NCH{1'b0}}, sup_stuck_q} << SDF_F_ST_STUCK_LSB);
   assign regs_live_rise = regs_live & ~regs_live_prev_q;
@@ -219,8 +249,9 @@ module sdf_regs (
           && regs_irq_en_q[SDF_F_ST_CMP_HI_LSB+ch]) || (regs_status_q[SDF_F_ST_CMP_LO_LSB+ch]
           && regs_irq_en_q[SDF_F_ST_CMP_LO_LSB+ch]) || (regs_status_q[SDF_F_ST_LOSS_LSB+ch]
           && regs_irq_en_q[SDF_F_ST_LOSS_LSB+ch]) || (regs_status_q[SDF_F_ST_STUCK_LSB+ch]
-          && regs_irq_en_q[SDF_F_ST_STUCK_LSB+ch]) || (regs_status2_q[SDF_F_ST2_OVF_LSB+ch]
-          && regs_irq_en2_q[SDF_F_ST2_OVF_LSB+ch]);
+          && regs_irq_en_q[SDF_F_ST_STUCK_LSB+ch]) || (regs_status2_ovf_q[ch]
+          && regs_irq_en2_q[SDF_F_ST2_OVF_LSB+ch]) || (regs_status2_mderr_q[ch]
+          && regs_irq_en2_mderr_q[ch]);
     end
   endgenerate
 
@@ -232,8 +263,10 @@ module sdf_regs (
       << SDF_F_FIFO_LEVEL_LSB;
   assign regs_irq_sum_w = ({{REGS_DW - 1{1'b0}}, regs_fifo_cond} << SDF_F_SUM_FIFO)
       | {{REGS_DW - SDF_NCH{1'b0}}, regs_ch_sum};
-  assign regs_status2_w = {{REGS_DW - SDF_NCH{1'b0}}, regs_status2_q} << SDF_F_ST2_OVF_LSB;
-  assign regs_irq_en2_w = {{REGS_DW - SDF_NCH - 1{1'b0}}, regs_irq_en2_q};
+  assign regs_status2_w = ({{REGS_DW - SDF_NCH{1'b0}}, regs_status2_ovf_q} << SDF_F_ST2_OVF_LSB)
+      | ({{REGS_DW - SDF_NCH{1'b0}}, regs_status2_mderr_q} << SDF_F_ST2_MDERR_LSB);
+  assign regs_irq_en2_w = {{REGS_DW - SDF_NCH - 1{1'b0}}, regs_irq_en2_q}
+      | ({{REGS_DW - SDF_NCH{1'b0}}, regs_irq_en2_mderr_q} << SDF_F_ST2_MDERR_LSB);
 
   // SYNC_CMD reads 0.
   assign regs_rd_global = (regs_hit_id ? SDF_ID_VALUE : REGS_ZERO)
@@ -255,44 +288,97 @@ module sdf_regs (
   assign regs_w1c = PWDATA & regs_wmask;
 
   generate
-    for (ch = 0; ch < SDF_NCH; ch = ch + 1) begin : g_word
-      wire [REGS_DW-1:0] regs_ctrl_w;
-      wire [REGS_DW-1:0] regs_clk_w;
-      wire [REGS_DW-1:0] regs_df_w;
-      wire [REGS_DW-1:0] regs_cmp_w;
-      wire [REGS_DW-1:0] regs_thr_w;
-      wire [REGS_DW-1:0] regs_sup_w;
-      wire [REGS_DW-1:0] regs_data_w;
+    for (ch = 0; ch < SDF_NCH; ch = ch + 1) begin : g_ch
+      // next sets (shadows), their pending flags and the decode-error count
+      reg  [SDF_DF_SHIFT_W-1:0] regs_df_shift_nxt_q;
+      reg  [  SDF_DF_OFS_W-1:0] regs_df_ofs_nxt_q;
+      reg                       regs_df_pend_q;
+      reg  [    SDF_HYST_W-1:0] regs_cmp_hyst_nxt_q;
+      reg  [     SDF_THR_W-1:0] regs_thr_hi_nxt_q;
+      reg  [     SDF_THR_W-1:0] regs_thr_lo_nxt_q;
+      reg                       regs_cmp_pend_q;
+      reg  [   SDF_MDERR_W-1:0] regs_mderr_cnt_q;
+
+      wire [       REGS_DW-1:0] regs_ctrl_w;
+      wire [       REGS_DW-1:0] regs_clk_w;
+      wire [       REGS_DW-1:0] regs_df_w;
+      wire [       REGS_DW-1:0] regs_df_nxt_w;
+      wire [       REGS_DW-1:0] regs_cmp_w;
+      wire [       REGS_DW-1:0] regs_cmp_nxt_w;
+      wire [       REGS_DW-1:0] regs_thr_w;
+      wire [       REGS_DW-1:0] regs_thr_nxt_w;
+      wire [       REGS_DW-1:0] regs_sup_w;
+      wire [       REGS_DW-1:0] regs_data_w;
+      wire [       REGS_DW-1:0] regs_pend_w;
+      wire [       REGS_DW-1:0] regs_evf_w;
+      wire [       REGS_DW-1:0] regs_mdec_w;
+      wire [   REGS_DORD_W-1:0] regs_df_ord_ch;
+      wire [   REGS_DRAT_W-1:0] regs_df_ratio_ch;
+      wire [   REGS_CORD_W-1:0] regs_cmp_ord_ch;
+      wire [   REGS_CRAT_W-1:0] regs_cmp_ratio_ch;
+      wire                      regs_df_commit;
+      wire                      regs_cmp_commit;
+      wire                      regs_mderr_clr;
+      wire [   SDF_MDERR_W-1:0] regs_mderr_base;
+
+      assign regs_df_ord_ch = regs_df_ord[ch*REGS_DORD_W+:REGS_DORD_W];
+      assign regs_df_ratio_ch = regs_df_ratio_m1[ch*REGS_DRAT_W+:REGS_DRAT_W];
+      assign regs_cmp_ord_ch = regs_cmp_ord[ch*REGS_CORD_W+:REGS_CORD_W];
+      assign regs_cmp_ratio_ch = regs_cmp_ratio_m1[ch*REGS_CRAT_W+:REGS_CRAT_W];
+
       assign regs_ctrl_w = ({{REGS_DW - 1{1'b0}}, regs_ch_en[ch]} << SDF_F_EN)
           | ({{REGS_DW - 1{1'b0}}, regs_df_en_q[ch]} << SDF_F_DF_EN)
           | ({{REGS_DW - 1{1'b0}}, regs_cmp_en_q[ch]} << SDF_F_CMP_EN)
           | ({{REGS_DW - 1{1'b0}}, regs_sync_en[ch]} << SDF_F_SYNC_EN);
-      assign regs_clk_w = ({{REGS_DW - 1{1'b0}}, regs_mode[ch]} << SDF_F_MODE)
+      assign regs_clk_w = ({{REGS_DW - 1{1'b0}}, regs_mode[ch*REGS_MW]} << SDF_F_MODE)
           | ({{REGS_DW - 1{1'b0}}, regs_ckpol[ch]} << SDF_F_CKPOL)
+          | ({{REGS_DW - 1{1'b0}}, regs_mode[ch*REGS_MW+1]} << SDF_F_MAN)
           | ({{REGS_DW - SDF_SDLY_W{1'b0}}, regs_sdly[ch*SDF_SDLY_W+:SDF_SDLY_W]}
-             << SDF_F_SDLY_LSB);
-      assign regs_df_w = ({{REGS_DW - REGS_DORD_W{1'b0}}, regs_df_ord[ch*REGS_DORD_W+:REGS_DORD_W]}
-          << SDF_F_DF_ORD_LSB) | ({{REGS_DW - REGS_DRAT_W{1'b0}},
-          regs_df_ratio_m1[ch*REGS_DRAT_W+:REGS_DRAT_W]} << SDF_F_DF_RATIO_LSB)
+             << SDF_F_SDLY_LSB)
+          | ({{REGS_DW - SDF_MPER_W{1'b0}}, regs_mper[ch*SDF_MPER_W+:SDF_MPER_W]}
+             << SDF_F_MPER_LSB);
+      assign regs_df_w = ({{REGS_DW - REGS_DORD_W{1'b0}}, regs_df_ord_ch} << SDF_F_DF_ORD_LSB)
+          | ({{REGS_DW - REGS_DRAT_W{1'b0}}, regs_df_ratio_ch} << SDF_F_DF_RATIO_LSB)
           | ({{REGS_DW - SDF_DF_SHIFT_W{1'b0}}, regs_df_shift[ch*SDF_DF_SHIFT_W+:SDF_DF_SHIFT_W]}
              << SDF_F_DF_SHIFT_LSB);
-      assign regs_cmp_w = ({{REGS_DW - REGS_CORD_W{1'b0}},
-          regs_cmp_ord[ch*REGS_CORD_W+:REGS_CORD_W]} << SDF_F_CMP_ORD_LSB)
-          | ({{REGS_DW - REGS_CRAT_W{1'b0}}, regs_cmp_ratio_m1[ch*REGS_CRAT_W+:REGS_CRAT_W]}
-             << SDF_F_CMP_RATIO_LSB)
+      assign regs_df_nxt_w = ({{REGS_DW - REGS_DORD_W{1'b0}}, regs_df_ord_ch}
+          << SDF_F_DF_ORD_LSB)
+          | ({{REGS_DW - REGS_DRAT_W{1'b0}}, regs_df_ratio_ch} << SDF_F_DF_RATIO_LSB)
+          | ({{REGS_DW - SDF_DF_SHIFT_W{1'b0}}, regs_df_shift_nxt_q} << SDF_F_DF_SHIFT_LSB);
+      assign regs_cmp_w = ({{REGS_DW - REGS_CORD_W{1'b0}}, regs_cmp_ord_ch} << SDF_F_CMP_ORD_LSB)
+          | ({{REGS_DW - REGS_CRAT_W{1'b0}}, regs_cmp_ratio_ch} << SDF_F_CMP_RATIO_LSB)
           | ({{REGS_DW - SDF_HYST_W{1'b0}}, regs_cmp_hyst[ch*SDF_HYST_W+:SDF_HYST_W]}
              << SDF_F_HYST_LSB);
+      assign regs_cmp_nxt_w = ({{REGS_DW - REGS_CORD_W{1'b0}}, regs_cmp_ord_ch}
+          << SDF_F_CMP_ORD_LSB)
+          | ({{REGS_DW - REGS_CRAT_W{1'b0}}, regs_cmp_ratio_ch} << SDF_F_CMP_RATIO_LSB)
+          | ({{REGS_DW - SDF_HYST_W{1'b0}}, regs_cmp_hyst_nxt_q} << SDF_F_HYST_LSB);
       assign regs_thr_w = ({{REGS_DW - SDF_THR_W{1'b0}}, regs_thr_lo[ch*SDF_THR_W+:SDF_THR_W]}
           << SDF_F_THR_LO_LSB)
           | ({{REGS_DW - SDF_THR_W{1'b0}}, regs_thr_hi[ch*SDF_THR_W+:SDF_THR_W]}
              << SDF_F_THR_HI_LSB);
+      assign regs_thr_nxt_w = ({{REGS_DW - SDF_THR_W{1'b0}}, regs_thr_lo_nxt_q}
+          << SDF_F_THR_LO_LSB)
+          | ({{REGS_DW - SDF_THR_W{1'b0}}, regs_thr_hi_nxt_q} << SDF_F_THR_HI_LSB);
       assign regs_sup_w = ({{REGS_DW - SDF_TIMEOUT_W{1'b0}},
           regs_timeout[ch*SDF_TIMEOUT_W+:SDF_TIMEOUT_W]} << SDF_F_TIMEOUT_LSB)
           | ({{REGS_DW - SDF_STUCK_W{1'b0}}, regs_stuck_n[ch*SDF_STUCK_W+:SDF_STUCK_W]}
              << SDF_F_STUCK_N_LSB);
       assign regs_data_w = ({{REGS_DW - SDF_DATA_W{1'b0}}, regs_data_q[ch*SDF_DATA_W+:SDF_DATA_W]}
           << SDF_F_DATA_LSB) | ({{REGS_DW - 1{1'b0}}, regs_data_sat_q[ch]} << SDF_F_DATA_SAT);
-
+      assign regs_pend_w = ({{REGS_DW - 1{1'b0}}, regs_df_pend_q} << SDF_F_PEND_DF)
+          | ({{REGS_DW - 1{1'b0}}, regs_cmp_pend_q} << SDF_F_PEND_CMP);
+      assign regs_evf_w = ({{REGS_DW - REGS_EW{1'b0}}, regs_evf_hi_w_m1[ch*REGS_EW+:REGS_EW]}
+          << SDF_F_EVF_HI_W_LSB)
+          | ({{REGS_DW - REGS_EW{1'b0}}, regs_evf_hi_t_m1[ch*REGS_EW+:REGS_EW]}
+             << SDF_F_EVF_HI_T_LSB)
+          | ({{REGS_DW - 1{1'b0}}, regs_evf_hi_en[ch]} << SDF_F_EVF_HI_EN)
+          | ({{REGS_DW - REGS_EW{1'b0}}, regs_evf_lo_w_m1[ch*REGS_EW+:REGS_EW]}
+             << SDF_F_EVF_LO_W_LSB)
+          | ({{REGS_DW - REGS_EW{1'b0}}, regs_evf_lo_t_m1[ch*REGS_EW+:REGS_EW]}
+             << SDF_F_EVF_LO_T_LSB)
+          | ({{REGS_DW - 1{1'b0}}, regs_evf_lo_en[ch]} << SDF_F_EVF_LO_EN);
+      assign regs_mdec_w = {{REGS_DW - SDF_MDERR_W{1'b0}}, regs_mderr_cnt_q} << SDF_F_MDEC_CNT_LSB;
 
       assign regs_ch_rd_word[ch*REGS_DW+:REGS_DW] =
           ((regs_ch_off == SDF_O_CTRL) ? regs_ctrl_w : REGS_ZERO)
@@ -303,8 +389,17 @@ module sdf_regs (
           | ((regs_ch_off == SDF_O_CMP_THR) ? regs_thr_w : REGS_ZERO)
           | ((regs_ch_off == SDF_O_SUP) ? regs_sup_w : REGS_ZERO)
           | ((regs_ch_off == SDF_O_DATA) ? regs_data_w : REGS_ZERO);
+      assign regs_ch2_rd_word[ch*REGS_DW+:REGS_DW] =
+          ((regs_ch_off == SDF_O2_PEND) ? regs_pend_w : REGS_ZERO)
+          | ((regs_ch_off == SDF_O2_EVF) ? regs_evf_w : REGS_ZERO)
+          | ((regs_ch_off == SDF_O2_DF_NXT) ? regs_df_nxt_w : REGS_ZERO)
+          | ((regs_ch_off == SDF_O2_DF_OFS_NXT) ? regs_df_ofs_nxt_q : REGS_ZERO)
+          | ((regs_ch_off == SDF_O2_CMP_NXT) ? regs_cmp_nxt_w : REGS_ZERO)
+          | ((regs_ch_off == SDF_O2_CMP_THR_NXT) ? regs_thr_nxt_w : REGS_ZERO)
+          | ((regs_ch_off == SDF_O2_MDEC) ? regs_mdec_w : REGS_ZERO);
 
-      // Write data: strobed lanes from PWDATA, the others kept.
+      // Write data: strobed lanes from PWDATA, the others kept; a live register merges into its
+      // next set, which equals the set in force when nothing is pending.
       // verilator lint_off UNUSEDSIGNAL
       // reserved bits of a merged word are not stored
       wire [REGS_DW-1:0] regs_ctrl_new;
@@ -312,17 +407,35 @@ module sdf_regs (
       wire [REGS_DW-1:0] regs_df_new;
       wire [REGS_DW-1:0] regs_cmp_new;
       wire [REGS_DW-1:0] regs_sup_new;
+      wire [REGS_DW-1:0] regs_evf_new;
       // verilator lint_on UNUSEDSIGNAL
       wire [REGS_DW-1:0] regs_ofs_new;
       wire [REGS_DW-1:0] regs_thr_new;
       assign regs_ctrl_new = (regs_ctrl_w & ~regs_wmask) | (PWDATA & regs_wmask);
       assign regs_clk_new = (regs_clk_w & ~regs_wmask) | (PWDATA & regs_wmask);
-      assign regs_df_new = (regs_df_w & ~regs_wmask) | (PWDATA & regs_wmask);
-      assign regs_ofs_new = (regs_df_ofs[ch*SDF_DF_OFS_W+:SDF_DF_OFS_W] & ~regs_wmask)
-          | (PWDATA & regs_wmask);
-      assign regs_cmp_new = (regs_cmp_w & ~regs_wmask) | (PWDATA & regs_wmask);
-      assign regs_thr_new = (regs_thr_w & ~regs_wmask) | (PWDATA & regs_wmask);
+      assign regs_df_new = (regs_df_nxt_w & ~regs_wmask) | (PWDATA & regs_wmask);
+      assign regs_ofs_new = (regs_df_ofs_nxt_q & ~regs_wmask) | (PWDATA & regs_wmask);
+      assign regs_cmp_new = (regs_cmp_nxt_w & ~regs_wmask) | (PWDATA & regs_wmask);
+      assign regs_thr_new = (regs_thr_nxt_w & ~regs_wmask) | (PWDATA & regs_wmask);
       assign regs_sup_new = (regs_sup_w & ~regs_wmask) | (PWDATA & regs_wmask);
+      assign regs_evf_new = (regs_evf_w & ~regs_wmask) | (PWDATA & regs_wmask);
+
+      // Structural fields change only with the channel stopped; range checks on merged words.
+      assign regs_ch_lock_err[ch] = regs_ch_en[ch] && (regs_o_clk || regs_o_sup || regs_o2_evf
+          || (regs_o_df && ((regs_df_new[SDF_F_DF_ORD_LSB+:REGS_DORD_W] != regs_df_ord_ch)
+          || (regs_df_new[SDF_F_DF_RATIO_LSB+:REGS_DRAT_W] != regs_df_ratio_ch)))
+          || (regs_o_cmp && ((regs_cmp_new[SDF_F_CMP_ORD_LSB+:REGS_CORD_W] != regs_cmp_ord_ch)
+          || (regs_cmp_new[SDF_F_CMP_RATIO_LSB+:REGS_CRAT_W] != regs_cmp_ratio_ch))));
+      assign regs_ch_range_err[ch] = (regs_o_df
+          && ((regs_df_new[SDF_F_DF_ORD_LSB+:REGS_DORD_W] < REGS_DF_ORD_MIN)
+          || (regs_df_new[SDF_F_DF_ORD_LSB+:REGS_DORD_W] > REGS_DF_ORD_MAX)
+          || (regs_df_new[SDF_F_DF_RATIO_LSB+:REGS_DRAT_W] < REGS_DF_RATIO_M1_MIN)))
+          || (regs_o_cmp && (regs_cmp_new[SDF_F_CMP_ORD_LSB+:REGS_CORD_W] == {REGS_CORD_W{1'b0}}))
+          || (regs_o_clk && regs_clk_new[SDF_F_MAN] && (regs_clk_new[SDF_F_MODE]
+          || (regs_clk_new[SDF_F_MPER_LSB+:SDF_MPER_W] < REGS_MPER_MIN)))
+          || (regs_o2_evf && ((regs_evf_new[SDF_F_EVF_HI_T_LSB+:REGS_EW]
+          > regs_evf_new[SDF_F_EVF_HI_W_LSB+:REGS_EW]) || (regs_evf_new[SDF_F_EVF_LO_T_LSB+:REGS_EW]
+          > regs_evf_new[SDF_F_EVF_LO_W_LSB+:REGS_EW])));
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -344,61 +457,120 @@ module sdf_regs (
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          regs_mode[ch] <= SDF_R_CLK[SDF_F_MODE];
+          regs_mode[ch*REGS_MW+:REGS_MW] <= {SDF_R_CLK[SDF_F_MAN], SDF_R_CLK[SDF_F_MODE]};
           regs_ckpol[ch] <= SDF_R_CLK[SDF_F_CKPOL];
           regs_sdly[ch*SDF_SDLY_W+:SDF_SDLY_W] <= SDF_R_CLK[SDF_F_SDLY_LSB+:SDF_SDLY_W];
+          regs_mper[ch*SDF_MPER_W+:SDF_MPER_W] <= SDF_R_CLK[SDF_F_MPER_LSB+:SDF_MPER_W];
         end else if (regs_wr_ch[ch] && (regs_ch_off == SDF_O_CLK)) begin
-          regs_mode[ch] <= regs_clk_new[SDF_F_MODE];
+          regs_mode[ch*REGS_MW+:REGS_MW] <= {regs_clk_new[SDF_F_MAN], regs_clk_new[SDF_F_MODE]};
           regs_ckpol[ch] <= regs_clk_new[SDF_F_CKPOL];
           regs_sdly[ch*SDF_SDLY_W+:SDF_SDLY_W] <= regs_clk_new[SDF_F_SDLY_LSB+:SDF_SDLY_W];
+          regs_mper[ch*SDF_MPER_W+:SDF_MPER_W] <= regs_clk_new[SDF_F_MPER_LSB+:SDF_MPER_W];
         end
       end
 
+      // DF structure: unchanged by an accepted write while EN = 1 (the lock check).
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           regs_df_ord[ch*REGS_DORD_W+:REGS_DORD_W] <= SDF_R_DF[SDF_F_DF_ORD_LSB+:REGS_DORD_W];
           regs_df_ratio_m1[ch*REGS_DRAT_W+:REGS_DRAT_W] <=
               SDF_R_DF[SDF_F_DF_RATIO_LSB+:REGS_DRAT_W];
-          regs_df_shift[ch*SDF_DF_SHIFT_W+:SDF_DF_SHIFT_W] <=
-              SDF_R_DF[SDF_F_DF_SHIFT_LSB+:SDF_DF_SHIFT_W];
         end else if (regs_wr_ch[ch] && (regs_ch_off == SDF_O_DF)) begin
           regs_df_ord[ch*REGS_DORD_W+:REGS_DORD_W] <= regs_df_new[SDF_F_DF_ORD_LSB+:REGS_DORD_W];
           regs_df_ratio_m1[ch*REGS_DRAT_W+:REGS_DRAT_W] <=
               regs_df_new[SDF_F_DF_RATIO_LSB+:REGS_DRAT_W];
-          regs_df_shift[ch*SDF_DF_SHIFT_W+:SDF_DF_SHIFT_W] <=
-              regs_df_new[SDF_F_DF_SHIFT_LSB+:SDF_DF_SHIFT_W];
         end
       end
+
+      // Offset set: a write goes to the next set, and to the set in force too while the filter
+      // does not run; a running filter's boundary, or its stop, commits a pending set. A write
+      // at the commit edge is pending for the next boundary.
+      assign regs_df_commit = regs_df_pend_q && (integ_bound_q[ch] || !regs_df_run[ch]);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
+          regs_df_shift_nxt_q <= SDF_R_DF[SDF_F_DF_SHIFT_LSB+:SDF_DF_SHIFT_W];
+          regs_df_ofs_nxt_q <= SDF_R_DF_OFS;
+          regs_df_pend_q <= 1'b0;
+          regs_df_shift[ch*SDF_DF_SHIFT_W+:SDF_DF_SHIFT_W] <=
+              SDF_R_DF[SDF_F_DF_SHIFT_LSB+:SDF_DF_SHIFT_W];
           regs_df_ofs[ch*SDF_DF_OFS_W+:SDF_DF_OFS_W] <= SDF_R_DF_OFS;
-        end else if (regs_wr_ch[ch] && (regs_ch_off == SDF_O_DF_OFS)) begin
-          regs_df_ofs[ch*SDF_DF_OFS_W+:SDF_DF_OFS_W] <= regs_ofs_new;
+        end else begin
+          if (regs_df_commit) begin
+            regs_df_shift[ch*SDF_DF_SHIFT_W+:SDF_DF_SHIFT_W] <= regs_df_shift_nxt_q;
+            regs_df_ofs[ch*SDF_DF_OFS_W+:SDF_DF_OFS_W] <= regs_df_ofs_nxt_q;
+            regs_df_pend_q <= 1'b0;
+          end
+          if (regs_wr_ch[ch] && (regs_ch_off == SDF_O_DF)) begin
+            regs_df_shift_nxt_q <= regs_df_new[SDF_F_DF_SHIFT_LSB+:SDF_DF_SHIFT_W];
+            if (regs_df_run[ch]) begin
+              regs_df_pend_q <= 1'b1;
+            end else begin
+              regs_df_shift[ch*SDF_DF_SHIFT_W+:SDF_DF_SHIFT_W] <=
+                  regs_df_new[SDF_F_DF_SHIFT_LSB+:SDF_DF_SHIFT_W];
+            end
+          end
+          if (regs_wr_ch[ch] && (regs_ch_off == SDF_O_DF_OFS)) begin
+            regs_df_ofs_nxt_q <= regs_ofs_new;
+            if (regs_df_run[ch]) begin
+              regs_df_pend_q <= 1'b1;
+            end else begin
+              regs_df_ofs[ch*SDF_DF_OFS_W+:SDF_DF_OFS_W] <= regs_ofs_new;
+            end
+          end
         end
       end
 
+      // CMP structure: unchanged by an accepted write while EN = 1 (the lock check).
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           regs_cmp_ord[ch*REGS_CORD_W+:REGS_CORD_W] <= SDF_R_CMP[SDF_F_CMP_ORD_LSB+:REGS_CORD_W];
           regs_cmp_ratio_m1[ch*REGS_CRAT_W+:REGS_CRAT_W] <=
               SDF_R_CMP[SDF_F_CMP_RATIO_LSB+:REGS_CRAT_W];
-          regs_cmp_hyst[ch*SDF_HYST_W+:SDF_HYST_W] <= SDF_R_CMP[SDF_F_HYST_LSB+:SDF_HYST_W];
         end else if (regs_wr_ch[ch] && (regs_ch_off == SDF_O_CMP)) begin
           regs_cmp_ord[ch*REGS_CORD_W+:REGS_CORD_W] <= regs_cmp_new[SDF_F_CMP_ORD_LSB+:REGS_CORD_W];
           regs_cmp_ratio_m1[ch*REGS_CRAT_W+:REGS_CRAT_W] <=
               regs_cmp_new[SDF_F_CMP_RATIO_LSB+:REGS_CRAT_W];
-          regs_cmp_hyst[ch*SDF_HYST_W+:SDF_HYST_W] <= regs_cmp_new[SDF_F_HYST_LSB+:SDF_HYST_W];
         end
       end
 
+      // Threshold set: as the offset set, with the comparator's compare boundaries.
+      assign regs_cmp_commit = regs_cmp_pend_q && (cmp_bound_q[ch] || !regs_cmp_run[ch]);
+
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
+          regs_cmp_hyst_nxt_q <= SDF_R_CMP[SDF_F_HYST_LSB+:SDF_HYST_W];
+          regs_thr_lo_nxt_q <= SDF_R_CMP_THR[SDF_F_THR_LO_LSB+:SDF_THR_W];
+          regs_thr_hi_nxt_q <= SDF_R_CMP_THR[SDF_F_THR_HI_LSB+:SDF_THR_W];
+          regs_cmp_pend_q <= 1'b0;
+          regs_cmp_hyst[ch*SDF_HYST_W+:SDF_HYST_W] <= SDF_R_CMP[SDF_F_HYST_LSB+:SDF_HYST_W];
           regs_thr_lo[ch*SDF_THR_W+:SDF_THR_W] <= SDF_R_CMP_THR[SDF_F_THR_LO_LSB+:SDF_THR_W];
           regs_thr_hi[ch*SDF_THR_W+:SDF_THR_W] <= SDF_R_CMP_THR[SDF_F_THR_HI_LSB+:SDF_THR_W];
-        end else if (regs_wr_ch[ch] && (regs_ch_off == SDF_O_CMP_THR)) begin
-          regs_thr_lo[ch*SDF_THR_W+:SDF_THR_W] <= regs_thr_new[SDF_F_THR_LO_LSB+:SDF_THR_W];
-          regs_thr_hi[ch*SDF_THR_W+:SDF_THR_W] <= regs_thr_new[SDF_F_THR_HI_LSB+:SDF_THR_W];
+        end else begin
+          if (regs_cmp_commit) begin
+            regs_cmp_hyst[ch*SDF_HYST_W+:SDF_HYST_W] <= regs_cmp_hyst_nxt_q;
+            regs_thr_lo[ch*SDF_THR_W+:SDF_THR_W] <= regs_thr_lo_nxt_q;
+            regs_thr_hi[ch*SDF_THR_W+:SDF_THR_W] <= regs_thr_hi_nxt_q;
+            regs_cmp_pend_q <= 1'b0;
+          end
+          if (regs_wr_ch[ch] && (regs_ch_off == SDF_O_CMP)) begin
+            regs_cmp_hyst_nxt_q <= regs_cmp_new[SDF_F_HYST_LSB+:SDF_HYST_W];
+            if (regs_cmp_run[ch]) begin
+              regs_cmp_pend_q <= 1'b1;
+            end else begin
+              regs_cmp_hyst[ch*SDF_HYST_W+:SDF_HYST_W] <= regs_cmp_new[SDF_F_HYST_LSB+:SDF_HYST_W];
+            end
+          end
+          if (regs_wr_ch[ch] && (regs_ch_off == SDF_O_CMP_THR)) begin
+            regs_thr_lo_nxt_q <= regs_thr_new[SDF_F_THR_LO_LSB+:SDF_THR_W];
+            regs_thr_hi_nxt_q <= regs_thr_new[SDF_F_THR_HI_LSB+:SDF_THR_W];
+            if (regs_cmp_run[ch]) begin
+              regs_cmp_pend_q <= 1'b1;
+            end else begin
+              regs_thr_lo[ch*SDF_THR_W+:SDF_THR_W] <= regs_thr_new[SDF_F_THR_LO_LSB+:SDF_THR_W];
+              regs_thr_hi[ch*SDF_THR_W+:SDF_THR_W] <= regs_thr_new[SDF_F_THR_HI_LSB+:SDF_THR_W];
+            end
+          end
         end
       end
 
@@ -414,21 +586,53 @@ module sdf_regs (
         end
       end
 
-      // DATA follows every emitted sample, whether the FIFO keeps it or not.
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          regs_evf_hi_w_m1[ch*REGS_EW+:REGS_EW] <= SDF_R_EVF[SDF_F_EVF_HI_W_LSB+:REGS_EW];
+          regs_evf_hi_t_m1[ch*REGS_EW+:REGS_EW] <= SDF_R_EVF[SDF_F_EVF_HI_T_LSB+:REGS_EW];
+          regs_evf_hi_en[ch] <= SDF_R_EVF[SDF_F_EVF_HI_EN];
+          regs_evf_lo_w_m1[ch*REGS_EW+:REGS_EW] <= SDF_R_EVF[SDF_F_EVF_LO_W_LSB+:REGS_EW];
+          regs_evf_lo_t_m1[ch*REGS_EW+:REGS_EW] <= SDF_R_EVF[SDF_F_EVF_LO_T_LSB+:REGS_EW];
+          regs_evf_lo_en[ch] <= SDF_R_EVF[SDF_F_EVF_LO_EN];
+        end else if (regs_wr_ch2[ch] && (regs_ch_off == SDF_O2_EVF)) begin
+          regs_evf_hi_w_m1[ch*REGS_EW+:REGS_EW] <= regs_evf_new[SDF_F_EVF_HI_W_LSB+:REGS_EW];
+          regs_evf_hi_t_m1[ch*REGS_EW+:REGS_EW] <= regs_evf_new[SDF_F_EVF_HI_T_LSB+:REGS_EW];
+          regs_evf_hi_en[ch] <= regs_evf_new[SDF_F_EVF_HI_EN];
+          regs_evf_lo_w_m1[ch*REGS_EW+:REGS_EW] <= regs_evf_new[SDF_F_EVF_LO_W_LSB+:REGS_EW];
+          regs_evf_lo_t_m1[ch*REGS_EW+:REGS_EW] <= regs_evf_new[SDF_F_EVF_LO_T_LSB+:REGS_EW];
+          regs_evf_lo_en[ch] <= regs_evf_new[SDF_F_EVF_LO_EN];
+        end
+      end
+
+      // Decode errors: a write of MDEC clears the count; an error at that edge still counts.
+      assign regs_mderr_clr  = regs_wr_ch2[ch] && (regs_ch_off == SDF_O2_MDEC);
+      assign regs_mderr_base = regs_mderr_clr ? {SDF_MDERR_W{1'b0}} : regs_mderr_cnt_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          regs_mderr_cnt_q <= SDF_R_MDEC[SDF_F_MDEC_CNT_LSB+:SDF_MDERR_W];
+        end else if (sup_mderr_q[ch] && (regs_mderr_base != REGS_MDERR_MAX)) begin
+          regs_mderr_cnt_q <= regs_mderr_base + 1'b1;
+        end else begin
+          regs_mderr_cnt_q <= regs_mderr_base;
+        end
+      end
+
+      // DATA follows every emitted sample of its channel, whether the FIFO keeps it or not.
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           regs_data_q[ch*SDF_DATA_W+:SDF_DATA_W] <= {SDF_DATA_W{1'b0}};
           regs_data_sat_q[ch] <= 1'b0;
-        end else if (comb_valid_q && (comb_chan_q == ch)) begin
-          regs_data_q[ch*SDF_DATA_W+:SDF_DATA_W] <= comb_data_q;
-          regs_data_sat_q[ch] <= comb_sat_q;
+        end else if (comb_valid_q[ch]) begin
+          regs_data_q[ch*SDF_DATA_W+:SDF_DATA_W] <= comb_data_q[ch*SDF_DATA_W+:SDF_DATA_W];
+          regs_data_sat_q[ch] <= comb_sat_q[ch];
         end
       end
     end
   endgenerate
 
-  assign regs_rd_word = regs_hit_ch ? regs_ch_rd_word[regs_ch_idx*REGS_DW+:REGS_DW]
-      : regs_rd_global;
+  assign regs_rd_word = regs_in_ch ? regs_ch_rd_word[regs_ch_idx*REGS_DW+:REGS_DW]
+      : regs_hit_ch2 ? regs_ch2_rd_word[regs_ch_idx*REGS_DW+:REGS_DW] : regs_rd_global;
 
   // ---------------------------------------------------------------- APB response
   // PRDATA and PSLVERR are loaded at the end of the setup phase and cleared at the end of the
@@ -450,17 +654,19 @@ module sdf_regs (
   // ---------------------------------------------------------------- global registers
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      regs_mclk_en     <= SDF_R_GCTRL[SDF_F_MCLK_EN];
-      regs_mclk_div    <= SDF_R_GCTRL[SDF_F_MCLK_DIV_LSB+:SDF_MCLK_DIV_W];
-      regs_fifo_thr_q  <= {REGS_THR_LVL_W{1'b0}};
-      regs_irq_en_q    <= REGS_ZERO;
-      regs_irq_en2_q   <= {SDF_NCH + 1{1'b0}};
-      regs_status_q    <= REGS_ZERO;
-      regs_status2_q   <= {SDF_NCH{1'b0}};
-      regs_live_prev_q <= REGS_ZERO;
-      regs_pin_prev_q  <= 1'b0;
-      regs_sync_pulse  <= 1'b0;
-      regs_irq_q       <= 1'b0;
+      regs_mclk_en         <= SDF_R_GCTRL[SDF_F_MCLK_EN];
+      regs_mclk_div        <= SDF_R_GCTRL[SDF_F_MCLK_DIV_LSB+:SDF_MCLK_DIV_W];
+      regs_fifo_thr_q      <= {REGS_THR_LVL_W{1'b0}};
+      regs_irq_en_q        <= REGS_ZERO;
+      regs_irq_en2_q       <= {SDF_NCH + 1{1'b0}};
+      regs_irq_en2_mderr_q <= {SDF_NCH{1'b0}};
+      regs_status_q        <= REGS_ZERO;
+      regs_status2_ovf_q   <= {SDF_NCH{1'b0}};
+      regs_status2_mderr_q <= {SDF_NCH{1'b0}};
+      regs_live_prev_q     <= REGS_ZERO;
+      regs_pin_prev_q      <= 1'b0;
+      regs_sync_pulse      <= 1'b0;
+      regs_irq_q           <= 1'b0;
     end else begin
       if (regs_wr && regs_hit_gctrl) begin
         regs_mclk_en  <= regs_gctrl_new[SDF_F_MCLK_EN];
@@ -473,19 +679,23 @@ module sdf_regs (
         regs_irq_en_q <= regs_irq_en_new;
       end
       if (regs_wr && regs_hit_irq_en2) begin
-        regs_irq_en2_q <= regs_irq_en2_new[SDF_NCH:0];
+        regs_irq_en2_q       <= regs_irq_en2_new[SDF_NCH:0];
+        regs_irq_en2_mderr_q <= regs_irq_en2_new[SDF_F_ST2_MDERR_LSB+:SDF_NCH];
       end
       // A status bit that sets in the edge of its clearing write stays set.
       regs_status_q <= (regs_status_q & ~((regs_wr && regs_hit_status) ? regs_w1c : REGS_ZERO))
           | regs_live_rise;
-      regs_status2_q <= (regs_status2_q & ~((regs_wr && regs_hit_status2)
+      regs_status2_ovf_q <= (regs_status2_ovf_q & ~((regs_wr && regs_hit_status2)
           ? regs_w1c[SDF_F_ST2_OVF_LSB+:SDF_NCH] : {SDF_NCH{1'b0}})) | fifo_drop_q;
+      regs_status2_mderr_q <= (regs_status2_mderr_q & ~((regs_wr && regs_hit_status2)
+          ? regs_w1c[SDF_F_ST2_MDERR_LSB+:SDF_NCH] : {SDF_NCH{1'b0}})) | sup_mderr_q;
       regs_live_prev_q <= regs_live;
       regs_pin_prev_q <= sync_pin_q;
       regs_sync_pulse <= (sync_pin_q && !regs_pin_prev_q)
           || (regs_wr && regs_hit_sync_cmd && regs_w1c[SDF_F_SW_SYNC]);
       regs_irq_q <= (|(regs_status_q & regs_irq_en_q))
-          || (|(regs_status2_q & regs_irq_en2_q[SDF_F_ST2_OVF_LSB+:SDF_NCH])) || regs_fifo_cond;
+          || (|(regs_status2_ovf_q & regs_irq_en2_q[SDF_F_ST2_OVF_LSB+:SDF_NCH]))
+          || (|(regs_status2_mderr_q & regs_irq_en2_mderr_q)) || regs_fifo_cond;
     end
   end
 
