@@ -256,13 +256,14 @@ so none of them sees the model). It is off by default; the testbench switches it
 * ``+sdf_meta``: model on (the random top tests use it; the directed tests leave it off);
 * ``+sdf_meta_seed=N``: seed of the model's draws (32-bit, default 1).
 
-When on, at every edge and for every bit *i* (in order 0 .. WIDTH - 1), if the input differs from
-the first flop and that bit was not held at the previous edge, a draw of ``$random`` on the seed
-decides (probability 1/2, bit 0 of the draw = 1) that the first flop keeps its old value for this
-edge. A held bit takes the input at the next edge (if the input still differs), so an input
-change is delayed by at most one edge. The sample edge *s_k*, the sync edge *g* and every
-latency of this specification are defined from the first flop's actual value, so they hold
-unchanged; only the mapping from the pin's change to *s_k* moves by zero or one edge. In reset
+When on, the model draws ``$random`` on the seed at every falling edge of ``clk`` (one 32-bit
+draw per 32 input bits, bit *i* of the draws for input bit *i*); at the next rising edge, an
+input bit that differs from the first flop, and was not held at the previous rising edge, is
+held (the first flop keeps its old value) when its draw bit is 1, probability 1/2. A held bit
+takes the input at the next edge (if the input still differs), so an input change is delayed
+by at most one edge. The sample edge *s_k*, the sync edge *g* and every latency of this
+specification are defined from the first flop's actual value, so they hold unchanged; only the
+mapping from the pin's change to *s_k* moves by zero or one edge. In reset
 the model's hold state is cleared.
 
 4.5 Changing the clock settings

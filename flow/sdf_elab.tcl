@@ -1,6 +1,7 @@
 # Yosys elaboration checks and cell count of the sigma-delta front end (sdf_top, rtl/sdf/sdf.f).
 # 1) hierarchy, proc, check -assert, no latch or SR cell, no combinational loop.
 # 2) generic synthesis and the flattened cell count report.
+# read_slang defines SYNTHESIS, so the synchronizer's simulation-only model is not elaborated.
 yosys -import
 
 set out "build/elab"
