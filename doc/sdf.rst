@@ -591,7 +591,10 @@ cycles in 4 does.
 
 ``PREADY`` is always 1. ``PRDATA`` and ``PSLVERR`` are flops loaded at the edge that ends the
 setup phase and cleared at the edge that ends the access phase (``PRDATA`` is 0 for a write); a
-write acts at the edge that ends the access phase. Byte lanes with ``PSTRB`` 0 keep their bits;
+write acts at the edge that ends the access phase. The access checks below are made on the
+setup phase (PADDR, PWDATA and PSTRB are stable through both phases): the write acts only in the
+access phase that follows its setup phase, through write selects registered at the end of the
+setup phase (an access phase without a setup phase writes nothing). Byte lanes with ``PSTRB`` 0 keep their bits;
 range and lock checks look at the merged word (for a staged register, merged into its next-set
 word, 5.5). Reserved bits read 0 and ignore writes. ``PSLVERR`` = 1, with no state change, for:
 

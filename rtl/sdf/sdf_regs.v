@@ -86,6 +86,25 @@ module sdf_regs (
   localparam [SDF_MPER_W-1:0] REGS_MPER_MIN = SDF_MPER_MIN[SDF_MPER_W-1:0];
   localparam [SDF_MDERR_W-1:0] REGS_MDERR_MAX = {SDF_MDERR_W{1'b1}};
   localparam [REGS_DW-1:0] REGS_ZERO = {REGS_DW{1'b0}};
+  // write selects, taken at the end of the setup phase: per channel, and global
+  localparam integer REGS_WS_CTRL = 0;
+  localparam integer REGS_WS_CLK = 1;
+  localparam integer REGS_WS_DF = 2;
+  localparam integer REGS_WS_OFS = 3;
+  localparam integer REGS_WS_CMP = 4;
+  localparam integer REGS_WS_THR = 5;
+  localparam integer REGS_WS_SUP = 6;
+  localparam integer REGS_WS_EVF = 7;
+  localparam integer REGS_WS_MDEC = 8;
+  localparam integer REGS_NWS = 9;
+  localparam integer REGS_GS_GCTRL = 0;
+  localparam integer REGS_GS_SYNC = 1;
+  localparam integer REGS_GS_FIFO_CTRL = 2;
+  localparam integer REGS_GS_STATUS = 3;
+  localparam integer REGS_GS_STATUS2 = 4;
+  localparam integer REGS_GS_IRQ_EN = 5;
+  localparam integer REGS_GS_IRQ_EN2 = 6;
+  localparam integer REGS_NGS = 7;
 
   // ---------------------------------------------------------------- state
   reg  [           REGS_DW-1:0] regs_prdata_q;
@@ -102,6 +121,10 @@ module sdf_regs (
   reg  [           SDF_NCH-1:0] regs_df_en_q;
   reg  [           SDF_NCH-1:0] regs_cmp_en_q;
   reg  [SDF_NCH*SDF_DATA_W-1:0] regs_data_q;
+  // The write of a transfer acts in its access phase from selects registered in its setup phase,
+  // so that the address decode and the access checks do not reach the registers' enables.
+  reg  [  SDF_NCH*REGS_NWS-1:0] regs_wsel_q;
+  reg  [          REGS_NGS-1:0] regs_gsel_q;
   reg  [           SDF_NCH-1:0] regs_data_sat_q;
 
   // ---------------------------------------------------------------- decode
@@ -145,9 +168,12 @@ module sdf_regs (
   wire                          regs_err_locked;
   wire                          regs_err_range;
   wire                          regs_err;
-  wire                          regs_wr;
-  wire [           SDF_NCH-1:0] regs_wr_ch;
-  wire [           SDF_NCH-1:0] regs_wr_ch2;
+  wire                          regs_wr_ok;  // setup phase of a write that will act
+  wire [  SDF_NCH*REGS_NWS-1:0] regs_wsel;
+  wire [          REGS_NGS-1:0] regs_gsel;
+  wire [  SDF_NCH*REGS_NWS-1:0] regs_ws;  // channel register written at this edge
+  wire [          REGS_NGS-1:0] regs_gs;  // global register written at this edge
+  wire [           SDF_NCH-1:0] regs_sel_ch;
   // ---------------------------------------------------------------- read words
   wire [           REGS_DW-1:0] regs_live;
   wire [           REGS_DW-1:0] regs_live_rise;
@@ -155,7 +181,6 @@ module sdf_regs (
   wire [           SDF_NCH-1:0] regs_ch_sum;
   wire [           REGS_DW-1:0] regs_rd_global;
   wire [   SDF_NCH*REGS_DW-1:0] regs_ch_rd_word;
-  wire [   SDF_NCH*REGS_DW-1:0] regs_ch2_rd_word;
   wire [           REGS_DW-1:0] regs_rd_word;
   wire [           REGS_DW-1:0] regs_w1c;
   wire [           REGS_DW-1:0] regs_gctrl_w;
@@ -223,16 +248,50 @@ module sdf_regs (
   assign regs_err_range = PWRITE && regs_ch_range_err[regs_ch_idx];
   assign regs_err = regs_err_unmapped || regs_err_read_only || regs_err_locked || regs_err_range;
 
-  // A write acts at the edge that ends its access phase, and only without an error.
-  assign regs_wr = regs_access && PWRITE && !regs_err;
+  // A write acts at the edge that ends its access phase, only without an error, and only in
+  // the access phase that follows its setup phase (the selects are flops of the setup phase).
+  assign regs_wr_ok = regs_setup && PWRITE && !regs_err;
+  assign regs_gsel[REGS_GS_GCTRL] = regs_wr_ok && regs_hit_gctrl;
+  assign regs_gsel[REGS_GS_SYNC] = regs_wr_ok && regs_hit_sync_cmd;
+  assign regs_gsel[REGS_GS_FIFO_CTRL] = regs_wr_ok && regs_hit_fifo_ctrl;
+  assign regs_gsel[REGS_GS_STATUS] = regs_wr_ok && regs_hit_status;
+  assign regs_gsel[REGS_GS_STATUS2] = regs_wr_ok && regs_hit_status2;
+  assign regs_gsel[REGS_GS_IRQ_EN] = regs_wr_ok && regs_hit_irq_en;
+  assign regs_gsel[REGS_GS_IRQ_EN2] = regs_wr_ok && regs_hit_irq_en2;
 
   genvar ch;
   generate
     for (ch = 0; ch < SDF_NCH; ch = ch + 1) begin : g_wr
-      assign regs_wr_ch[ch]  = regs_wr && regs_in_ch && (regs_ch_idx == ch);
-      assign regs_wr_ch2[ch] = regs_wr && regs_hit_ch2 && (regs_ch_idx == ch);
+      wire regs_wr_this;
+      assign regs_sel_ch[ch] = (regs_ch_idx == ch);
+      assign regs_wr_this = regs_wr_ok && regs_sel_ch[ch];
+      assign regs_wsel[ch*REGS_NWS+REGS_WS_CTRL] = regs_wr_this && regs_in_ch
+          && (regs_ch_off == SDF_O_CTRL);
+      assign regs_wsel[ch*REGS_NWS+REGS_WS_CLK] = regs_wr_this && regs_o_clk;
+      assign regs_wsel[ch*REGS_NWS+REGS_WS_DF] = regs_wr_this && regs_o_df;
+      assign regs_wsel[ch*REGS_NWS+REGS_WS_OFS] = regs_wr_this && regs_in_ch
+          && (regs_ch_off == SDF_O_DF_OFS);
+      assign regs_wsel[ch*REGS_NWS+REGS_WS_CMP] = regs_wr_this && regs_o_cmp;
+      assign regs_wsel[ch*REGS_NWS+REGS_WS_THR] = regs_wr_this && regs_in_ch
+          && (regs_ch_off == SDF_O_CMP_THR);
+      assign regs_wsel[ch*REGS_NWS+REGS_WS_SUP] = regs_wr_this && regs_o_sup;
+      assign regs_wsel[ch*REGS_NWS+REGS_WS_EVF] = regs_wr_this && regs_o2_evf;
+      assign regs_wsel[ch*REGS_NWS+REGS_WS_MDEC] = regs_wr_this && regs_o2_mdec;
     end
   endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_wsel_q <= {SDF_NCH * REGS_NWS{1'b0}};
+      regs_gsel_q <= {REGS_NGS{1'b0}};
+    end else begin
+      regs_wsel_q <= regs_wsel;
+      regs_gsel_q <= regs_gsel;
+    end
+  end
+
+  assign regs_ws = regs_wsel_q & {SDF_NCH * REGS_NWS{regs_access}};
+  assign regs_gs = regs_gsel_q & {REGS_NGS{regs_access}};
 
   // ---------------------------------------------------------------- read words
   assign regs_live = ({{REGS_DW - SDF_NCH{1'b0}}, evf_hi} << SDF_F_ST_CMP_HI_LSB)
@@ -380,23 +439,24 @@ module sdf_regs (
           | ({{REGS_DW - 1{1'b0}}, regs_evf_lo_en[ch]} << SDF_F_EVF_LO_EN);
       assign regs_mdec_w = {{REGS_DW - SDF_MDERR_W{1'b0}}, regs_mderr_cnt_q} << SDF_F_MDEC_CNT_LSB;
 
-      assign regs_ch_rd_word[ch*REGS_DW+:REGS_DW] =
-          ((regs_ch_off == SDF_O_CTRL) ? regs_ctrl_w : REGS_ZERO)
-          | ((regs_ch_off == SDF_O_CLK) ? regs_clk_w : REGS_ZERO)
-          | ((regs_ch_off == SDF_O_DF) ? regs_df_w : REGS_ZERO)
-          | ((regs_ch_off == SDF_O_DF_OFS) ? regs_df_ofs[ch*SDF_DF_OFS_W+:SDF_DF_OFS_W] : REGS_ZERO)
-          | ((regs_ch_off == SDF_O_CMP) ? regs_cmp_w : REGS_ZERO)
-          | ((regs_ch_off == SDF_O_CMP_THR) ? regs_thr_w : REGS_ZERO)
-          | ((regs_ch_off == SDF_O_SUP) ? regs_sup_w : REGS_ZERO)
-          | ((regs_ch_off == SDF_O_DATA) ? regs_data_w : REGS_ZERO);
-      assign regs_ch2_rd_word[ch*REGS_DW+:REGS_DW] =
-          ((regs_ch_off == SDF_O2_PEND) ? regs_pend_w : REGS_ZERO)
-          | ((regs_ch_off == SDF_O2_EVF) ? regs_evf_w : REGS_ZERO)
-          | ((regs_ch_off == SDF_O2_DF_NXT) ? regs_df_nxt_w : REGS_ZERO)
-          | ((regs_ch_off == SDF_O2_DF_OFS_NXT) ? regs_df_ofs_nxt_q : REGS_ZERO)
-          | ((regs_ch_off == SDF_O2_CMP_NXT) ? regs_cmp_nxt_w : REGS_ZERO)
-          | ((regs_ch_off == SDF_O2_CMP_THR_NXT) ? regs_thr_nxt_w : REGS_ZERO)
-          | ((regs_ch_off == SDF_O2_MDEC) ? regs_mdec_w : REGS_ZERO);
+      // Read: a one-hot select per channel and register keeps every select net small.
+      assign regs_ch_rd_word[ch*REGS_DW+:REGS_DW] = {REGS_DW{regs_sel_ch[ch]}} & (
+          ((regs_in_ch && (regs_ch_off == SDF_O_CTRL)) ? regs_ctrl_w : REGS_ZERO)
+          | (regs_o_clk ? regs_clk_w : REGS_ZERO)
+          | (regs_o_df ? regs_df_w : REGS_ZERO)
+          | ((regs_in_ch && (regs_ch_off == SDF_O_DF_OFS))
+             ? regs_df_ofs[ch*SDF_DF_OFS_W+:SDF_DF_OFS_W] : REGS_ZERO)
+          | (regs_o_cmp ? regs_cmp_w : REGS_ZERO)
+          | ((regs_in_ch && (regs_ch_off == SDF_O_CMP_THR)) ? regs_thr_w : REGS_ZERO)
+          | (regs_o_sup ? regs_sup_w : REGS_ZERO)
+          | (regs_o_data ? regs_data_w : REGS_ZERO)
+          | (regs_o2_pend ? regs_pend_w : REGS_ZERO)
+          | (regs_o2_evf ? regs_evf_w : REGS_ZERO)
+          | (regs_o2_df_nxt ? regs_df_nxt_w : REGS_ZERO)
+          | (regs_o2_df_ofs_nxt ? regs_df_ofs_nxt_q : REGS_ZERO)
+          | (regs_o2_cmp_nxt ? regs_cmp_nxt_w : REGS_ZERO)
+          | (regs_o2_cmp_thr_nxt ? regs_thr_nxt_w : REGS_ZERO)
+          | (regs_o2_mdec ? regs_mdec_w : REGS_ZERO));
 
       // Write data: strobed lanes from PWDATA, the others kept; a live register merges into its
       // next set, which equals the set in force when nothing is pending.
@@ -445,7 +505,7 @@ module sdf_regs (
           regs_sync_en[ch] <= SDF_R_CTRL[SDF_F_SYNC_EN];
           regs_df_run[ch] <= SDF_R_CTRL[SDF_F_EN] && SDF_R_CTRL[SDF_F_DF_EN];
           regs_cmp_run[ch] <= SDF_R_CTRL[SDF_F_EN] && SDF_R_CTRL[SDF_F_CMP_EN];
-        end else if (regs_wr_ch[ch] && (regs_ch_off == SDF_O_CTRL)) begin
+        end else if (regs_ws[ch*REGS_NWS+REGS_WS_CTRL]) begin
           regs_ch_en[ch] <= regs_ctrl_new[SDF_F_EN];
           regs_df_en_q[ch] <= regs_ctrl_new[SDF_F_DF_EN];
           regs_cmp_en_q[ch] <= regs_ctrl_new[SDF_F_CMP_EN];
@@ -461,7 +521,7 @@ module sdf_regs (
           regs_ckpol[ch] <= SDF_R_CLK[SDF_F_CKPOL];
           regs_sdly[ch*SDF_SDLY_W+:SDF_SDLY_W] <= SDF_R_CLK[SDF_F_SDLY_LSB+:SDF_SDLY_W];
           regs_mper[ch*SDF_MPER_W+:SDF_MPER_W] <= SDF_R_CLK[SDF_F_MPER_LSB+:SDF_MPER_W];
-        end else if (regs_wr_ch[ch] && (regs_ch_off == SDF_O_CLK)) begin
+        end else if (regs_ws[ch*REGS_NWS+REGS_WS_CLK]) begin
           regs_mode[ch*REGS_MW+:REGS_MW] <= {regs_clk_new[SDF_F_MAN], regs_clk_new[SDF_F_MODE]};
           regs_ckpol[ch] <= regs_clk_new[SDF_F_CKPOL];
           regs_sdly[ch*SDF_SDLY_W+:SDF_SDLY_W] <= regs_clk_new[SDF_F_SDLY_LSB+:SDF_SDLY_W];
@@ -475,7 +535,7 @@ module sdf_regs (
           regs_df_ord[ch*REGS_DORD_W+:REGS_DORD_W] <= SDF_R_DF[SDF_F_DF_ORD_LSB+:REGS_DORD_W];
           regs_df_ratio_m1[ch*REGS_DRAT_W+:REGS_DRAT_W] <=
               SDF_R_DF[SDF_F_DF_RATIO_LSB+:REGS_DRAT_W];
-        end else if (regs_wr_ch[ch] && (regs_ch_off == SDF_O_DF)) begin
+        end else if (regs_ws[ch*REGS_NWS+REGS_WS_DF]) begin
           regs_df_ord[ch*REGS_DORD_W+:REGS_DORD_W] <= regs_df_new[SDF_F_DF_ORD_LSB+:REGS_DORD_W];
           regs_df_ratio_m1[ch*REGS_DRAT_W+:REGS_DRAT_W] <=
               regs_df_new[SDF_F_DF_RATIO_LSB+:REGS_DRAT_W];
@@ -501,7 +561,7 @@ module sdf_regs (
             regs_df_ofs[ch*SDF_DF_OFS_W+:SDF_DF_OFS_W] <= regs_df_ofs_nxt_q;
             regs_df_pend_q <= 1'b0;
           end
-          if (regs_wr_ch[ch] && (regs_ch_off == SDF_O_DF)) begin
+          if (regs_ws[ch*REGS_NWS+REGS_WS_DF]) begin
             regs_df_shift_nxt_q <= regs_df_new[SDF_F_DF_SHIFT_LSB+:SDF_DF_SHIFT_W];
             if (regs_df_run[ch]) begin
               regs_df_pend_q <= 1'b1;
@@ -510,7 +570,7 @@ module sdf_regs (
                   regs_df_new[SDF_F_DF_SHIFT_LSB+:SDF_DF_SHIFT_W];
             end
           end
-          if (regs_wr_ch[ch] && (regs_ch_off == SDF_O_DF_OFS)) begin
+          if (regs_ws[ch*REGS_NWS+REGS_WS_OFS]) begin
             regs_df_ofs_nxt_q <= regs_ofs_new;
             if (regs_df_run[ch]) begin
               regs_df_pend_q <= 1'b1;
@@ -527,7 +587,7 @@ module sdf_regs (
           regs_cmp_ord[ch*REGS_CORD_W+:REGS_CORD_W] <= SDF_R_CMP[SDF_F_CMP_ORD_LSB+:REGS_CORD_W];
           regs_cmp_ratio_m1[ch*REGS_CRAT_W+:REGS_CRAT_W] <=
               SDF_R_CMP[SDF_F_CMP_RATIO_LSB+:REGS_CRAT_W];
-        end else if (regs_wr_ch[ch] && (regs_ch_off == SDF_O_CMP)) begin
+        end else if (regs_ws[ch*REGS_NWS+REGS_WS_CMP]) begin
           regs_cmp_ord[ch*REGS_CORD_W+:REGS_CORD_W] <= regs_cmp_new[SDF_F_CMP_ORD_LSB+:REGS_CORD_W];
           regs_cmp_ratio_m1[ch*REGS_CRAT_W+:REGS_CRAT_W] <=
               regs_cmp_new[SDF_F_CMP_RATIO_LSB+:REGS_CRAT_W];
@@ -553,7 +613,7 @@ module sdf_regs (
             regs_thr_hi[ch*SDF_THR_W+:SDF_THR_W] <= regs_thr_hi_nxt_q;
             regs_cmp_pend_q <= 1'b0;
           end
-          if (regs_wr_ch[ch] && (regs_ch_off == SDF_O_CMP)) begin
+          if (regs_ws[ch*REGS_NWS+REGS_WS_CMP]) begin
             regs_cmp_hyst_nxt_q <= regs_cmp_new[SDF_F_HYST_LSB+:SDF_HYST_W];
             if (regs_cmp_run[ch]) begin
               regs_cmp_pend_q <= 1'b1;
@@ -561,7 +621,7 @@ module sdf_regs (
               regs_cmp_hyst[ch*SDF_HYST_W+:SDF_HYST_W] <= regs_cmp_new[SDF_F_HYST_LSB+:SDF_HYST_W];
             end
           end
-          if (regs_wr_ch[ch] && (regs_ch_off == SDF_O_CMP_THR)) begin
+          if (regs_ws[ch*REGS_NWS+REGS_WS_THR]) begin
             regs_thr_lo_nxt_q <= regs_thr_new[SDF_F_THR_LO_LSB+:SDF_THR_W];
             regs_thr_hi_nxt_q <= regs_thr_new[SDF_F_THR_HI_LSB+:SDF_THR_W];
             if (regs_cmp_run[ch]) begin
@@ -579,7 +639,7 @@ module sdf_regs (
           regs_timeout[ch*SDF_TIMEOUT_W+:SDF_TIMEOUT_W] <=
               SDF_R_SUP[SDF_F_TIMEOUT_LSB+:SDF_TIMEOUT_W];
           regs_stuck_n[ch*SDF_STUCK_W+:SDF_STUCK_W] <= SDF_R_SUP[SDF_F_STUCK_N_LSB+:SDF_STUCK_W];
-        end else if (regs_wr_ch[ch] && (regs_ch_off == SDF_O_SUP)) begin
+        end else if (regs_ws[ch*REGS_NWS+REGS_WS_SUP]) begin
           regs_timeout[ch*SDF_TIMEOUT_W+:SDF_TIMEOUT_W] <=
               regs_sup_new[SDF_F_TIMEOUT_LSB+:SDF_TIMEOUT_W];
           regs_stuck_n[ch*SDF_STUCK_W+:SDF_STUCK_W] <= regs_sup_new[SDF_F_STUCK_N_LSB+:SDF_STUCK_W];
@@ -594,7 +654,7 @@ module sdf_regs (
           regs_evf_lo_w_m1[ch*REGS_EW+:REGS_EW] <= SDF_R_EVF[SDF_F_EVF_LO_W_LSB+:REGS_EW];
           regs_evf_lo_t_m1[ch*REGS_EW+:REGS_EW] <= SDF_R_EVF[SDF_F_EVF_LO_T_LSB+:REGS_EW];
           regs_evf_lo_en[ch] <= SDF_R_EVF[SDF_F_EVF_LO_EN];
-        end else if (regs_wr_ch2[ch] && (regs_ch_off == SDF_O2_EVF)) begin
+        end else if (regs_ws[ch*REGS_NWS+REGS_WS_EVF]) begin
           regs_evf_hi_w_m1[ch*REGS_EW+:REGS_EW] <= regs_evf_new[SDF_F_EVF_HI_W_LSB+:REGS_EW];
           regs_evf_hi_t_m1[ch*REGS_EW+:REGS_EW] <= regs_evf_new[SDF_F_EVF_HI_T_LSB+:REGS_EW];
           regs_evf_hi_en[ch] <= regs_evf_new[SDF_F_EVF_HI_EN];
@@ -605,7 +665,7 @@ module sdf_regs (
       end
 
       // Decode errors: a write of MDEC clears the count; an error at that edge still counts.
-      assign regs_mderr_clr  = regs_wr_ch2[ch] && (regs_ch_off == SDF_O2_MDEC);
+      assign regs_mderr_clr  = regs_ws[ch*REGS_NWS+REGS_WS_MDEC];
       assign regs_mderr_base = regs_mderr_clr ? {SDF_MDERR_W{1'b0}} : regs_mderr_cnt_q;
 
       always @(posedge clk or negedge rst_n) begin
@@ -631,18 +691,29 @@ module sdf_regs (
     end
   endgenerate
 
-  assign regs_rd_word = regs_in_ch ? regs_ch_rd_word[regs_ch_idx*REGS_DW+:REGS_DW]
-      : regs_hit_ch2 ? regs_ch2_rd_word[regs_ch_idx*REGS_DW+:REGS_DW] : regs_rd_global;
+  // Global and channel selects are exclusive by address.
+  function [REGS_DW-1:0] regs_or_words;
+    input [SDF_NCH*REGS_DW-1:0] words;
+    integer idx;
+    begin
+      regs_or_words = REGS_ZERO;
+      for (idx = 0; idx < SDF_NCH; idx = idx + 1) begin
+        regs_or_words = regs_or_words | words[idx*REGS_DW+:REGS_DW];
+      end
+    end
+  endfunction
+
+  assign regs_rd_word = regs_rd_global | regs_or_words(regs_ch_rd_word);
 
   // ---------------------------------------------------------------- APB response
   // PRDATA and PSLVERR are loaded at the end of the setup phase and cleared at the end of the
-  // access phase; writes and errors return zero data.
+  // access phase; writes and errors return zero data (a read's only errors are the address's).
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       regs_prdata_q  <= REGS_ZERO;
       regs_pslverr_q <= 1'b0;
     end else begin
-      regs_prdata_q  <= (regs_setup && !PWRITE && !regs_err) ? regs_rd_word : REGS_ZERO;
+      regs_prdata_q  <= (regs_setup && !PWRITE && !regs_err_unmapped) ? regs_rd_word : REGS_ZERO;
       regs_pslverr_q <= regs_setup && regs_err;
     end
   end
@@ -668,31 +739,31 @@ module sdf_regs (
       regs_sync_pulse      <= 1'b0;
       regs_irq_q           <= 1'b0;
     end else begin
-      if (regs_wr && regs_hit_gctrl) begin
+      if (regs_gs[REGS_GS_GCTRL]) begin
         regs_mclk_en  <= regs_gctrl_new[SDF_F_MCLK_EN];
         regs_mclk_div <= regs_gctrl_new[SDF_F_MCLK_DIV_LSB+:SDF_MCLK_DIV_W];
       end
-      if (regs_wr && regs_hit_fifo_ctrl) begin
+      if (regs_gs[REGS_GS_FIFO_CTRL]) begin
         regs_fifo_thr_q <= regs_fifo_ctrl_new[SDF_F_FIFO_THR_LSB+:REGS_THR_LVL_W];
       end
-      if (regs_wr && regs_hit_irq_en) begin
+      if (regs_gs[REGS_GS_IRQ_EN]) begin
         regs_irq_en_q <= regs_irq_en_new;
       end
-      if (regs_wr && regs_hit_irq_en2) begin
+      if (regs_gs[REGS_GS_IRQ_EN2]) begin
         regs_irq_en2_q       <= regs_irq_en2_new[SDF_NCH:0];
         regs_irq_en2_mderr_q <= regs_irq_en2_new[SDF_F_ST2_MDERR_LSB+:SDF_NCH];
       end
       // A status bit that sets in the edge of its clearing write stays set.
-      regs_status_q <= (regs_status_q & ~((regs_wr && regs_hit_status) ? regs_w1c : REGS_ZERO))
+      regs_status_q <= (regs_status_q & ~((regs_gs[REGS_GS_STATUS]) ? regs_w1c : REGS_ZERO))
           | regs_live_rise;
-      regs_status2_ovf_q <= (regs_status2_ovf_q & ~((regs_wr && regs_hit_status2)
+      regs_status2_ovf_q <= (regs_status2_ovf_q & ~((regs_gs[REGS_GS_STATUS2])
           ? regs_w1c[SDF_F_ST2_OVF_LSB+:SDF_NCH] : {SDF_NCH{1'b0}})) | fifo_drop_q;
-      regs_status2_mderr_q <= (regs_status2_mderr_q & ~((regs_wr && regs_hit_status2)
+      regs_status2_mderr_q <= (regs_status2_mderr_q & ~((regs_gs[REGS_GS_STATUS2])
           ? regs_w1c[SDF_F_ST2_MDERR_LSB+:SDF_NCH] : {SDF_NCH{1'b0}})) | sup_mderr_q;
       regs_live_prev_q <= regs_live;
       regs_pin_prev_q <= sync_pin_q;
       regs_sync_pulse <= (sync_pin_q && !regs_pin_prev_q)
-          || (regs_wr && regs_hit_sync_cmd && regs_w1c[SDF_F_SW_SYNC]);
+          || (regs_gs[REGS_GS_SYNC] && regs_w1c[SDF_F_SW_SYNC]);
       regs_irq_q <= (|(regs_status_q & regs_irq_en_q))
           || (|(regs_status2_ovf_q & regs_irq_en2_q[SDF_F_ST2_OVF_LSB+:SDF_NCH]))
           || (|(regs_status2_mderr_q & regs_irq_en2_mderr_q)) || regs_fifo_cond;
