@@ -594,7 +594,8 @@ setup phase and cleared at the edge that ends the access phase (``PRDATA`` is 0 
 write acts at the edge that ends the access phase. The access checks below are made on the
 setup phase (PADDR, PWDATA and PSTRB are stable through both phases): the write acts only in the
 access phase that follows its setup phase, through write selects registered at the end of the
-setup phase (an access phase without a setup phase writes nothing). Byte lanes with ``PSTRB`` 0 keep their bits;
+setup phase (an access phase without a setup phase writes nothing; with an APB4-compliant
+master this is the release 1.0 behaviour). Byte lanes with ``PSTRB`` 0 keep their bits;
 range and lock checks look at the merged word (for a staged register, merged into its next-set
 word, 5.5). Reserved bits read 0 and ignore writes. ``PSLVERR`` = 1, with no state change, for:
 
