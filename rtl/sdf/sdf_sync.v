@@ -22,11 +22,13 @@ module sdf_sync #(
   assign sync_meta_d = sync_async_in;
 `else
   // Metastability model: a change of an input may reach the first stage one edge late. The
-  // draws are made at the falling edge, so that the rising edge reads them without a race.
+  // draws are made at the falling edge, so that the rising edge reads them without a race; they
+  // come from a 32-bit xorshift generator, so that every simulator draws the same sequence.
   localparam integer SYNC_NDRAW = (WIDTH + 31) / 32;  // 32-bit draws per edge
 
   reg                         sync_meta_on;  // +sdf_meta
-  integer                     sync_meta_seed;  // +sdf_meta_seed=N, default 1
+  reg     [             31:0] sync_meta_seed;  // +sdf_meta_seed=N, default 1
+  reg     [             31:0] sync_rng;  // generator state, never 0
   // verilator lint_off UNUSEDSIGNAL
   // draws come in 32-bit words; the bits above WIDTH are not used
   reg     [SYNC_NDRAW*32-1:0] sync_draw;  // this cycle's draws, bit i for input bit i
@@ -38,15 +40,22 @@ module sdf_sync #(
   initial begin
     sync_meta_on = $test$plusargs("sdf_meta");
     if (!$value$plusargs("sdf_meta_seed=%d", sync_meta_seed)) begin
-      sync_meta_seed = 1;
+      sync_meta_seed = 32'd1;
     end
+    sync_rng = (sync_meta_seed == 32'd0) ? 32'd1 : sync_meta_seed;
   end
 
+  // verilator lint_off BLKSEQ
+  // the generator steps several times in one falling edge, so its state is a variable
   always @(negedge clk) begin
     for (sync_draw_idx = 0; sync_draw_idx < SYNC_NDRAW; sync_draw_idx = sync_draw_idx + 1) begin
-      sync_draw[sync_draw_idx*32+:32] <= $random(sync_meta_seed);
+      sync_rng = sync_rng ^ (sync_rng << 13);
+      sync_rng = sync_rng ^ (sync_rng >> 17);
+      sync_rng = sync_rng ^ (sync_rng << 5);
+      sync_draw[sync_draw_idx*32+:32] <= sync_rng;
     end
   end
+  // verilator lint_on BLKSEQ
 
   assign sync_hold = {WIDTH{sync_meta_on}} & sync_draw[WIDTH-1:0] & ~sync_held_q
       & (sync_async_in ^ sync_meta_q);
