@@ -254,10 +254,12 @@ the macro ``SYNTHESIS`` is not defined (synthesis, the elaboration checks and th
 so none of them sees the model). It is off by default; the testbench switches it on:
 
 * ``+sdf_meta``: model on (the random top tests use it; the directed tests leave it off);
-* ``+sdf_meta_seed=N``: seed of the model's draws (32-bit, default 1).
+* ``+sdf_meta_seed=N``: seed of the model's draws (decimal, 32-bit, default 1).
 
-When on, the model draws ``$random`` on the seed at every falling edge of ``clk`` (one 32-bit
-draw per 32 input bits, bit *i* of the draws for input bit *i*); at the next rising edge, an
+When on, the model draws at every falling edge of ``clk`` one 32-bit word per 32 input bits
+(bit *i* of the draws for input bit *i*) from a 32-bit xorshift generator, ``x ^= x << 13;
+x ^= x >> 17; x ^= x << 5``, started at the seed (0 taken as 1), so that Verilator and Icarus
+draw the same sequence; at the next rising edge, an
 input bit that differs from the first flop, and was not held at the previous rising edge, is
 held (the first flop keeps its old value) when its draw bit is 1, probability 1/2. A held bit
 takes the input at the next edge (if the input still differs), so an input change is delayed
