@@ -408,8 +408,9 @@ holds.
 
 DF_OFS and DF.SHIFT form one *offset set* per channel, held twice in ``sdf_regs``: the set
 *in force* (``regs_df_ofs``, ``regs_df_shift``, what the comb uses) and the *next* set (the
-shadow). Every accepted write of DF_OFS, or of DF with ORD and RATIO_M1 unchanged (9.1), goes to
-the next set (strobed lanes merged into the next set's word):
+shadow). Every accepted write of DF_OFS or DF (whose ORD and RATIO_M1 can change only with
+EN = 0, 9.1) writes its offset or shift into the next set (strobed lanes merged into the next
+set's word):
 
 * filter not running (EN = 0 or DF_EN = 0): the write goes to both sets at the edge *w* that ends
   it; nothing is pending;
@@ -517,7 +518,8 @@ sets the flag.
 
 CMP_THR (THR_HI, THR_LO) and CMP.HYST form one *threshold set* per channel, held as a set in force
 (``regs_thr_hi``, ``regs_thr_lo``, ``regs_cmp_hyst``) and a next set, as in 5.5. Every accepted
-write of CMP_THR, or of CMP with ORD and RATIO_M1 unchanged, goes to the next set:
+write of CMP_THR or CMP (whose ORD and RATIO_M1 can change only with EN = 0) writes its
+thresholds or hysteresis into the next set:
 
 * comparator not running (EN = 0 or CMP_EN = 0): to both sets at edge *w*;
 * comparator running: to the next set only, setting CMP_PEND. The whole next set becomes in
