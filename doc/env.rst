@@ -560,11 +560,25 @@ sample offered with ``env_in_ready`` = 1 always fits.
 -----------------
 
 ``PREADY`` is always 1. ``PRDATA`` and ``PSLVERR`` are flops loaded at the edge that ends the
-setup phase and cleared at the edge that ends the access phase (``PRDATA`` is 0 for a write);
-a write acts at the edge that ends the access phase. Byte lanes with ``PSTRB`` 0 keep their
-bits; range checks look at the merged word. Reserved bits read 0 and ignore writes. The error
-is decided with the state of the setup cycle (locks included); the write acts at the end of the
-access phase exactly when ``PSLVERR`` is 0.
+setup phase and cleared at the edge that ends the access phase (``PRDATA`` is 0 for a write).
+Byte lanes with ``PSTRB`` 0 keep their bits; range checks look at the merged word. Reserved
+bits read 0 and ignore writes.
+
+All access checks (address, read-only, locks, ranges) are decided in the setup cycle
+(``PSEL`` = 1, ``PENABLE`` = 0) with the state of that cycle. A write that passes them loads
+a write select (one flop per target register) at the edge that ends its setup phase, and acts
+at the edge that ends the access phase (``PSEL`` = ``PENABLE`` = 1) that follows it; the
+select is cleared at that edge. So a write acts exactly when its ``PSLVERR`` is 0, and:
+
+* an access phase without a setup phase in the cycle before it, or after the setup phase of a
+  read, writes nothing;
+* a lock that changes between the setup and the access cycle does not change the outcome.
+
+The master keeps ``PADDR``, ``PWRITE``, ``PWDATA`` and ``PSTRB`` stable from the setup to the
+access cycle (APB4 rule): the access phase writes the data, strobes and coefficient address it
+finds on the pins, which are the ones the setup cycle checked. The bound APB checker of the
+test benches asserts this rule at every transfer; a master that breaks it can write a value
+that was not checked.
 ``PSLVERR`` = 1, with no state change, for:
 
 * an address outside the map, or ``PADDR[1:0]`` != 0 (read or write; PRDATA 0);

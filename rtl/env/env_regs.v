@@ -95,8 +95,8 @@ module env_regs (
   wire                      regs_err_locked;
   wire                      regs_err_range;
   wire                      regs_err;
-  wire                      regs_wr;
-  wire [       ENV_NCH-1:0] regs_wr_ch;
+  wire                      regs_wr_ok;  // setup phase of a write that will act
+  wire [       ENV_NCH-1:0] regs_sel_ch;
   wire [       REGS_DW-1:0] regs_rd_global;
   wire [       REGS_DW-1:0] regs_rd_ch;
   wire [       REGS_DW-1:0] regs_rd_word;
@@ -178,16 +178,59 @@ module env_regs (
       || ((regs_ch_off == ENV_O_DEC) && (regs_dec_new[ENV_F_SHIFT_LSB+:ENV_SHIFT_W] > REGS_SHIFT_MAX)));
   assign regs_err = regs_err_unmapped || regs_err_read_only || regs_err_locked || regs_err_range;
 
-  // The error is decided in the setup phase (PSLVERR flop) and a write acts at the end of its
-  // access phase only without it, so a lock that changes in between cannot split the two.
-  assign regs_wr = regs_access && PWRITE && !regs_pslverr_q;
-  assign regs_cmem_wr_en = regs_wr && regs_hit_coef;
+  // The checks are decided in the setup phase (PSLVERR flop); a write that passes them loads
+  // its select flop at the edge that ends the setup phase and acts at the edge that ends the
+  // access phase after it. An access phase without its own setup phase (or after a read's)
+  // finds every select at 0 and writes nothing; a lock that changes in between cannot split
+  // the answer from the write.
+  assign regs_wr_ok = regs_setup && PWRITE && !regs_err;
+
+  // write selects, taken at the end of the setup phase of a write that passed its checks
+  reg  [ENV_NCH-1:0] regs_wsel_ctrl_q;
+  reg  [ENV_NCH-1:0] regs_wsel_cfg_q;
+  reg  [ENV_NCH-1:0] regs_wsel_dec_q;
+  reg                regs_wsel_coef_q;
+  reg                regs_wsel_status_q;
+  reg                regs_wsel_irq_en_q;
+  // the writes of the access phase
+  wire [ENV_NCH-1:0] regs_wr_ctrl;
+  wire [ENV_NCH-1:0] regs_wr_cfg;
+  wire [ENV_NCH-1:0] regs_wr_dec;
+  wire               regs_wr_status;
+  wire               regs_wr_irq_en;
 
   generate
-    for (ch = 0; ch < ENV_NCH; ch = ch + 1) begin : g_wr
-      assign regs_wr_ch[ch] = regs_wr && regs_hit_ch && (regs_ch_idx == ch);
+    for (ch = 0; ch < ENV_NCH; ch = ch + 1) begin : g_sel
+      assign regs_sel_ch[ch] = regs_hit_ch && (regs_ch_idx == ch);
     end
   endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_wsel_ctrl_q   <= {ENV_NCH{1'b0}};
+      regs_wsel_cfg_q    <= {ENV_NCH{1'b0}};
+      regs_wsel_dec_q    <= {ENV_NCH{1'b0}};
+      regs_wsel_coef_q   <= 1'b0;
+      regs_wsel_status_q <= 1'b0;
+      regs_wsel_irq_en_q <= 1'b0;
+    end else begin
+      regs_wsel_ctrl_q   <= regs_sel_ch & {ENV_NCH{regs_wr_ok && (regs_ch_off == ENV_O_CTRL)}};
+      regs_wsel_cfg_q    <= regs_sel_ch & {ENV_NCH{regs_wr_ok && (regs_ch_off == ENV_O_CFG)}};
+      regs_wsel_dec_q    <= regs_sel_ch & {ENV_NCH{regs_wr_ok && (regs_ch_off == ENV_O_DEC)}};
+      regs_wsel_coef_q   <= regs_wr_ok && regs_hit_coef;
+      regs_wsel_status_q <= regs_wr_ok && regs_hit_status;
+      regs_wsel_irq_en_q <= regs_wr_ok && regs_hit_irq_en;
+    end
+  end
+
+  // The access phase takes address, data and strobes as the setup phase had them (APB rule,
+  // 11.1): the merged words and the coefficient address are decoded from the same pins.
+  assign regs_wr_ctrl = regs_wsel_ctrl_q & {ENV_NCH{regs_access}};
+  assign regs_wr_cfg = regs_wsel_cfg_q & {ENV_NCH{regs_access}};
+  assign regs_wr_dec = regs_wsel_dec_q & {ENV_NCH{regs_access}};
+  assign regs_wr_status = regs_wsel_status_q && regs_access;
+  assign regs_wr_irq_en = regs_wsel_irq_en_q && regs_access;
+  assign regs_cmem_wr_en = regs_wsel_coef_q && regs_access;
 
   // ---------------------------------------------------------------- read words
   generate
@@ -232,7 +275,7 @@ module env_regs (
   // ---------------------------------------------------------------- status and interrupt
   // A bit that sets in the edge of its write-one-to-clear stays set.
   assign regs_status_set = {out_drop_q, dec_sat_pulse_q};
-  assign regs_w1c = (regs_wr && regs_hit_status) ?
+  assign regs_w1c = regs_wr_status ?
       (PWDATA[REGS_STW-1:0] & regs_wmask[REGS_STW-1:0]) : {REGS_STW{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
@@ -242,7 +285,7 @@ module env_regs (
       regs_irq_q    <= 1'b0;
     end else begin
       regs_status_q <= (regs_status_q & ~regs_w1c) | regs_status_set;
-      if (regs_wr && regs_hit_irq_en) begin
+      if (regs_wr_irq_en) begin
         regs_irq_en_q <= (regs_irq_en_q & ~regs_wmask[REGS_STW-1:0]) |
             (PWDATA[REGS_STW-1:0] & regs_wmask[REGS_STW-1:0]);
       end
@@ -259,7 +302,7 @@ module env_regs (
           regs_start[ch] <= 1'b0;
         end else begin
           // The strobe of byte 0 carries EN; a restart is an EN rise.
-          if (regs_wr_ch[ch] && (regs_ch_off == ENV_O_CTRL) && PSTRB[0]) begin
+          if (regs_wr_ctrl[ch] && PSTRB[0]) begin
             regs_en[ch]    <= PWDATA[ENV_F_EN];
             regs_start[ch] <= PWDATA[ENV_F_EN] && !regs_en[ch];
           end else begin
@@ -274,7 +317,7 @@ module env_regs (
           regs_prof[ch*ENV_PROF_W+:ENV_PROF_W] <= ENV_R_CFG[ENV_F_PROF_LSB+:ENV_PROF_W];
           regs_nbp[ch*ENV_NBP_W+:ENV_NBP_W]    <= ENV_R_CFG[ENV_F_NBP_LSB+:ENV_NBP_W];
           regs_nlp[ch*ENV_NLP_W+:ENV_NLP_W]    <= ENV_R_CFG[ENV_F_NLP_LSB+:ENV_NLP_W];
-        end else if (regs_wr_ch[ch] && (regs_ch_off == ENV_O_CFG)) begin
+        end else if (regs_wr_cfg[ch]) begin
           regs_mode[ch*ENV_MODE_W+:ENV_MODE_W] <= regs_cfg_new[ENV_F_MODE_LSB+:ENV_MODE_W];
           regs_prof[ch*ENV_PROF_W+:ENV_PROF_W] <= regs_cfg_new[ENV_F_PROF_LSB+:ENV_PROF_W];
           regs_nbp[ch*ENV_NBP_W+:ENV_NBP_W]    <= regs_cfg_new[ENV_F_NBP_LSB+:ENV_NBP_W];
@@ -286,7 +329,7 @@ module env_regs (
         if (!rst_n) begin
           regs_dm1[ch*ENV_DM1_W+:ENV_DM1_W]       <= ENV_R_DEC[ENV_F_DM1_LSB+:ENV_DM1_W];
           regs_shift[ch*ENV_SHIFT_W+:ENV_SHIFT_W] <= ENV_R_DEC[ENV_F_SHIFT_LSB+:ENV_SHIFT_W];
-        end else if (regs_wr_ch[ch] && (regs_ch_off == ENV_O_DEC)) begin
+        end else if (regs_wr_dec[ch]) begin
           regs_dm1[ch*ENV_DM1_W+:ENV_DM1_W]       <= regs_dec_new[ENV_F_DM1_LSB+:ENV_DM1_W];
           regs_shift[ch*ENV_SHIFT_W+:ENV_SHIFT_W] <= regs_dec_new[ENV_F_SHIFT_LSB+:ENV_SHIFT_W];
         end
