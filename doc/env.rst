@@ -441,7 +441,9 @@ per sample.
 
 Per channel a 26-bit sum, a 6-bit phase and the group's SAT, GAP and FIRST bits. Stage A (end
 of the cycle with ``seq_fin_valid_q``): sum and phase update; when the phase reaches D - 1 the
-completed sum is passed on and the phase returns to 0. Stage B: ``sum + 2^(S-1)`` (27 bits).
+completed sum is passed on and the phase returns to 0. The test is phase >= D - 1, so a phase
+past D - 1 (which the DEC lock never allows) also ends the group and cannot hang the channel.
+Stage B: ``sum + 2^(S-1)`` (27 bits).
 Stage C: arithmetic shift by S, sat16, flags: ``dec_valid_q``. D and S travel with the sample
 (taken with it), so a DEC write after a stop never touches a sample in flight.
 

@@ -57,7 +57,7 @@ module env_dec (
   assign dec_new_sat = seq_fin_sat_q || (!dec_group0 && dec_gsat_q[seq_fin_chan_q]);
   assign dec_new_gap = seq_fin_gap_q || (!dec_group0 && dec_ggap_q[seq_fin_chan_q]);
   assign dec_new_first = seq_fin_restart_q || dec_first_q[seq_fin_chan_q];
-  assign dec_complete = (dec_phase == seq_fin_dm1_q);
+  assign dec_complete = (dec_phase >= seq_fin_dm1_q);  // a phase past D - 1 cannot hang (7.6)
 
   genvar ch;
   generate
