@@ -142,10 +142,10 @@ module env_seq (
     end
   endfunction
 
-  function automatic [SEQ_CW-1:0] seq_times5;
+  function automatic [SEQ_CW-1:0] seq_sect_span;  // ops (= coefficient words) of count sections
     input [2:0] count;
     begin
-      seq_times5 = {1'b0, count, 2'b00} + {3'b000, count};
+      seq_sect_span = {3'b000, count} * SEQ_SECT_OPS;
     end
   endfunction
 
@@ -155,7 +155,7 @@ module env_seq (
   assign seq_has_bp = (seq_nbp_q != {ENV_NBP_W{1'b0}});
   assign seq_has_lp = (seq_nlp_q != {ENV_NLP_W{1'b0}});
   assign seq_h = seq_amag ? SEQ_HIL_OPS : {SEQ_CW{1'b0}};
-  assign seq_bpe = seq_h + seq_times5(seq_nbp_q);
+  assign seq_bpe = seq_h + seq_sect_span(seq_nbp_q);
   assign seq_u = seq_has_bp ? (seq_bpe + SEQ_MAC_TAIL) : {SEQ_CW{1'b0}};
   assign seq_dd = seq_abs ? (seq_u + 1'b1) : (seq_sqr ? (seq_u + SEQ_MAC_TAIL + 1'b1) :
                                               SEQ_AMAG_DD);
@@ -163,7 +163,7 @@ module env_seq (
   assign seq_wv = seq_max(seq_u, SEQ_DL_MIN);
   assign seq_lastp1 = seq_sqr ? (seq_u + 1'b1) : seq_bpe;
   assign seq_s1 = seq_max(seq_lastp1, seq_dd_m4);
-  assign seq_lpe = seq_s1 + seq_times5({1'b0, seq_nlp_q});
+  assign seq_lpe = seq_s1 + seq_sect_span({1'b0, seq_nlp_q});
   assign seq_yf = seq_has_lp ? (seq_lpe + SEQ_MAC_TAIL) : seq_dd;
   assign seq_e_a = seq_has_bp ? seq_max(seq_yf, seq_u) : seq_yf;
   assign seq_e_b = seq_amag ? seq_max(seq_e_a, seq_wv) : seq_e_a;
@@ -297,26 +297,26 @@ module env_seq (
   assign seq_bp_v = seq_nk - seq_h;
   assign seq_lp_v = seq_nk - seq_s1;
 
-  // Section and slot by division by 5 of the op index inside the cascade (at most 19).
+  // Section and slot by division by ENV_SECT_OPS of the op index inside the cascade (at most 19).
   always @(*) begin
     seq_is_lp = !seq_bp_op;
     if (seq_bp_op) begin
-      if (seq_bp_v >= 6'd15) begin
+      if (seq_bp_v >= ENV_SECT3_V[SEQ_CW-1:0]) begin
         seq_sect = 3'd3;
-        seq_slot = seq_bp_v[2:0] - 3'd7;  // 15..19, modulo 8
-      end else if (seq_bp_v >= 6'd10) begin
+        seq_slot = seq_bp_v[2:0] - ENV_SECT3_V[2:0];
+      end else if (seq_bp_v >= ENV_SECT2_V[SEQ_CW-1:0]) begin
         seq_sect = 3'd2;
-        seq_slot = seq_bp_v[2:0] - 3'd2;  // 10..14
-      end else if (seq_bp_v >= 6'd5) begin
+        seq_slot = seq_bp_v[2:0] - ENV_SECT2_V[2:0];
+      end else if (seq_bp_v >= ENV_SECT1_V[SEQ_CW-1:0]) begin
         seq_sect = 3'd1;
-        seq_slot = seq_bp_v[2:0] - 3'd5;  // 5..9
+        seq_slot = seq_bp_v[2:0] - ENV_SECT1_V[2:0];
       end else begin
         seq_sect = 3'd0;
         seq_slot = seq_bp_v[2:0];
       end
-    end else if (seq_lp_v >= 6'd5) begin
+    end else if (seq_lp_v >= ENV_SECT1_V[SEQ_CW-1:0]) begin
       seq_sect = 3'd1;
-      seq_slot = seq_lp_v[2:0] - 3'd5;
+      seq_slot = seq_lp_v[2:0] - ENV_SECT1_V[2:0];
     end else begin
       seq_sect = 3'd0;
       seq_slot = seq_lp_v[2:0];
@@ -341,7 +341,7 @@ module env_seq (
   wire seq_first_sect;
 
   assign seq_sect_op = seq_bp_op || seq_lp_op;
-  assign seq_slot4 = (seq_slot == 3'd4);
+  assign seq_slot4 = (seq_slot == ENV_SLOT_B0[2:0]);
   assign seq_lag2 = seq_slot[0];
   assign seq_first_sect = (seq_sect == 3'd0);
 
@@ -366,7 +366,7 @@ module env_seq (
       seq_op_valid_q <= seq_hil_op || seq_sect_op || seq_sq_op;
       seq_hil_rd_q <= seq_hil_op;
       seq_hil_idx_q <= seq_nk[2:0];
-      seq_cmem_addr_q <= seq_cbase_q + {1'b0, seq_times5(seq_csect)} + {4'd0, seq_k};
+      seq_cmem_addr_q <= seq_cbase_q + {1'b0, seq_sect_span(seq_csect)} + {4'd0, seq_k};
       if (seq_hil_op) begin
         seq_op_first_q <= (seq_nk == {SEQ_CW{1'b0}});
         seq_op_last_q  <= (seq_nk == SEQ_HIL_OPS - 1'b1);
@@ -400,7 +400,8 @@ module env_seq (
           seq_op_dsel_q <= seq_sqr ? ENV_DSEL_FWD : ENV_DSEL_DEM;
         end
         // A word older than the run reads as zero (8.1).
-        seq_op_dzero_q <= !seq_slot4 && (seq_lag2 ? (seq_cnt_q < 5'd2) : (seq_cnt_q < 5'd1));
+        seq_op_dzero_q <= !seq_slot4 && (seq_lag2 ? (seq_cnt_q < ENV_LAG2[ENV_CNT_W-1:0]) :
+            (seq_cnt_q < ENV_LAG1[ENV_CNT_W-1:0]));
         seq_op_wr_q <= seq_sect_op && seq_slot4;
         // The first section of a cascade also stores its input (s0 or d), port A.
         seq_pa_wr_q <= seq_sect_op && seq_slot4 && seq_first_sect;

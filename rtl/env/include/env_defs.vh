@@ -102,6 +102,14 @@ localparam [2:0] ENV_DSEL_HIL = 3'd4;
 // ---------------------------------------------------------------- schedule (cycles of a sample)
 localparam integer ENV_MAC_LAT = 5;  // last op issue to mac_res_q
 localparam integer ENV_SECT_OPS = 5;  // slots 0..3 state ops, slot 4 b0 x new input
+localparam integer ENV_SLOT_B0 = ENV_SECT_OPS - 1;  // last slot of a section: b0 x new input
+// Op index of the first op of sections 1, 2, 3 of a cascade. The sequencer takes the slot
+// (0..4) as the op index minus this start modulo 8, on the three low bits only.
+localparam integer ENV_SECT1_V = ENV_SECT_OPS;
+localparam integer ENV_SECT2_V = 2 * ENV_SECT_OPS;
+localparam integer ENV_SECT3_V = 3 * ENV_SECT_OPS;
+localparam integer ENV_LAG1 = 1;  // state lag of slots 0 and 2: n - 1
+localparam integer ENV_LAG2 = 2;  // state lag of slots 1 and 3: n - 2
 localparam integer ENV_HIL_Q_CYC = 12;  // Hilbert sum in mac_res_q, CORDIC operands
 localparam integer ENV_HIL_I_CYC = 8;  // centre tap read
 localparam integer ENV_DL_WR_MIN = 9;  // earliest delay-line write (after the reads)
