@@ -104,6 +104,7 @@ env_in_ready        out  1      input stream: the block takes it at this edge wh
 env_in_data         in   16     Q15 sample
 env_in_chan         in   3      channel of the sample
 env_in_flags        in   3      bit 0 SAT, bit 1 GAP, bit 2 FIRST of the source; only GAP is used
+                                (FIRST ignored: no channel restart, 8.2)
 env_out_valid       out  1      output stream: an envelope sample is presented
 env_out_ready       in   1      output stream: the sink takes it at this edge when valid
 env_out_data        out  16     Q15 envelope sample
@@ -220,8 +221,9 @@ k     h_k         k     h_k         k     h_k         k     h_k
 
 ``Q`` is the Hilbert transform of the band-pass output delayed by 16 samples
 (``H{cos} = sin``), so ``d[n]`` is the envelope of ``u[n-16]`` (16-sample delay on top of the
-filters). The FIR's gain ``|H(f)| = |2 sum h_k/2^22 sin(2 pi k f / fs)|`` is 0.978 .. 1.001 for
-``0.05 fs <= f <= 0.45 fs`` (10 kHz .. 90 kHz at 200 kS/s); below that it falls: 0.59 at
+filters). The FIR's gain ``|H(f)| = |2 sum h_k/2^22 sin(2 pi k f / fs)|`` is 0.9781 .. 1.0054
+for ``0.05 fs <= f <= 0.45 fs`` (10 kHz .. 90 kHz at 200 kS/s; minimum at 0.05 fs, maximum
+near 0.0746 fs, from the tap table on a grid of step 10^-6 fs); below that it falls: 0.59 at
 0.02 fs (4 kHz), 0.46 at 0.015 fs, 0.32 at 0.01 fs. A resonance below 0.05 fs gives an analytic
 magnitude with a ripple at twice the resonance frequency (the low-pass removes it) and a scale
 below 1; ``scipy.signal.hilbert`` (an ideal transformer) differs from it by that gain error
@@ -238,9 +240,10 @@ of samples ``mD .. mD + D - 1`` of the run and is emitted when sample ``mD + D -
 
 With D a power of two, ``S = log2(D) + 4`` gives the mean in Q15; smaller S is a gain of
 ``2^(log2(D) + 4 - S)``. Reset value S = 4 (D = 1: ``y = rnd(f, 4)``). Flags of output *m*:
-SAT = a saturation event in any of its D samples or the clamp of y[m]; GAP = 10; FIRST = m = 0
-of the run. A stop (8.2) discards the partial sum; samples of a run are never mixed with those
-of the previous run.
+SAT = a saturation event in any of its D samples or the clamp of y[m]; GAP as section 10
+defines it (earlier outputs of the channel dropped, or an input GAP flag in its D samples);
+FIRST = m = 0 of the run. A stop (8.2) discards the partial sum; samples of a run are never
+mixed with those of the previous run.
 
 6. Cycle budget and schedule
 ============================
@@ -430,10 +433,11 @@ Error bound, for ``r = 16 sqrt(a^2 + b^2)`` (the exact magnitude in Q19) and an 
 7.5 CORDIC pipeline
 -------------------
 
-Operands in cycle 12 (``dem_cor_valid``); edge ending 12: x_0, y_0 registered; the next 12
-edges: one iteration each; then multiplier stage 1 (partial products of ``x_12 * C``), stage 2
-(sum), rounding and clamp: ``cor_mag_q`` and ``cor_valid_q`` in cycle 28 (16 edges after the
-operand edge). One operand pair per cycle could enter (fully pipelined); the schedule uses one
+Operands in cycle 12 (``dem_cor_valid``). The edge ending cycle 12 registers x_0, y_0; the
+edges ending cycles 13 .. 24 do one iteration each (x_12 at the end of 24); the edge ending 25
+registers multiplier stage 1 (partial products of ``x_12 * C``), the edge ending 26 stage 2
+(sum), and the edge ending 27 the rounding and clamp: ``cor_mag_q`` and ``cor_valid_q`` hold
+the result in cycle 28, 16 cycles after the operand cycle (``ENV_COR_LAT``). One operand pair per cycle could enter (fully pipelined); the schedule uses one
 per sample.
 
 7.6 Decimator (``env_dec``)
@@ -493,6 +497,12 @@ a stopped channel is discarded at the restart. The settings a sample uses (MODE,
 NLP, D, S) are taken with it. Samples of the old run still in the input FIFO at a restart are
 processed as samples of the new run.
 
+The input FIRST flag is ignored: only CTRL.EN starts a run. A restart of the source (FIRST on
+one of its samples) does not restart the channel; the filters' state, the delay line, the
+sample counters and the decimation phase run on across the break, and the next output carries
+no FIRST. Software that wants a clean start after a source restart stops and starts the
+channel (CTRL.EN 1 -> 0 -> 1).
+
 9. Saturation, errors and references
 ====================================
 
@@ -528,7 +538,7 @@ sections' transfer functions), the cascade output error is at most
 input error e into at most ``2|u| e / 2^19 + e^2 / 2^19 + 0.5`` Q19 units; AMAG: v adds 0.5 Q15,
 Q adds 0.5 Q15 plus ``sum |h_k| 2^-22 * 2`` times the error of v (2.05 times), the CORDIC 3 Q19
 units (7.4), and the magnitude is 1-Lipschitz in (I, Q). Against ``scipy.signal.hilbert`` add
-``(1 - |H(f)|) A`` for a band-pass signal of amplitude A at frequency f (5.4). The decimator adds
+``|1 - |H(f)|| A`` for a band-pass signal of amplitude A at frequency f (5.4). The decimator adds
 0.5 output LSB (rounding). The comparison bound of a test is this sum for its coefficients.
 
 10. Output FIFO and stream
@@ -900,7 +910,9 @@ regs_shift          40     DEC.SHIFT
 13. Verification
 ================
 
-Written and run by others from this specification: the NumPy model (model/env), unit and top
-tests, the test plan, bound checkers and proofs. The design side provides ``make lint`` and
+The block's verification is described in *ubiety-spectra: envelope demodulator test plan*:
+the bit-exact NumPy model (model/env) and its tests against SciPy, the unit benches of the
+units of section 12, the top-level tests with their scoreboard figures, the bound checkers and
+the proofs, each derived from this specification. The design side provides ``make lint`` and
 ``make elab`` (Yosys structural checks and cell count of ``env_top``), ``make env-synth`` (the
 stock flow's synthesis) and ``make env-sta`` (slow corner, before placement, data pins).
