@@ -29,7 +29,6 @@ module sdf_cmp (
 
   localparam integer CMP_NST = SDF_CMP_ORD_MAX;  // integrator stages, also comb stages
   localparam integer CMP_W = SDF_CMP_ACC_W;
-  localparam integer CMP_OW = SDF_F_CMP_ORD_W;
   localparam integer CMP_RATIO_W = SDF_F_CMP_RATIO_W;
   localparam integer CMP_OUTS_W = 2;  // output index m, saturating at Nc (<= 3)
   localparam [CMP_W-1:0] CMP_PLUS_ONE = 1;
