@@ -432,6 +432,14 @@ becomes in force at edge *w + 1* and DF_PEND clears there. Samples still in the 
 then keep the set they read (5.3). A sync restart is no boundary: the pending set waits for the next
 output boundary. Reset clears both sets to the reset values.
 
+A staged set commits only at an output boundary or at a stop, never otherwise. A boundary needs
+captured bits, so the set stays pending (DF_PEND = 1) for as long as no output window
+completes: while the filter waits for its first sync event (5.3), with a lost modulator clock
+(``sdf_mclk_out`` stopped in internal mode, no active edge on ``sdf_mclk_in[c]`` in external
+mode), with ``SDLY >= 2H`` (4.1), or with a Manchester decoder that never locks (4.3). Software
+reads DF_PEND and may stop the filter (EN or DF_EN written 0 at edge *w*), which commits the
+set at edge *w + 1*.
+
 6. Comparator filter
 ====================
 
@@ -531,6 +539,12 @@ before). So a staged set is used from the output after the boundary on: by outpu
 when some compare edge ``x_j`` with ``w < x_j < x_m`` exists. An output's decisions never mix old
 and new values. A pending set becomes in force at edge *w + 1* when the comparator stops (EN or
 CMP_EN written 0 at *w*). Reset clears both sets to the reset values.
+
+A staged set commits only at a compare boundary or at a stop, never otherwise. Compare edges
+need captured bits, so the set stays pending (CMP_PEND = 1) for as long as none comes: with a
+lost modulator clock, with ``SDLY >= 2H`` or with a Manchester decoder that never locks, as in
+5.5 (the comparator does not wait for a sync event, 6.1). Software reads CMP_PEND and may stop
+the comparator (EN or CMP_EN written 0 at edge *w*), which commits the set at edge *w + 1*.
 
 7. Supervision
 ==============
