@@ -655,6 +655,9 @@ addr    register    access  fields                                              
 A status bit that sets in the edge of its W1C write stays set. ``sdf_irq`` is a flop:
 ``OR(STATUS & IRQ_EN) | OR(STATUS2[7:0] & IRQ_EN2[7:0]) | OR(STATUS2[23:16] & IRQ_EN2[23:16]) |
 (IRQ_EN2[8] & FIFO_THR != 0 & LEVEL >= FIFO_THR)``, one edge behind its inputs.
+FIFO_THR accepts every value 0..31 without PSLVERR, but LEVEL is at most 16 (the FIFO's depth):
+a FIFO_THR of 17..31 never meets the condition, so the level interrupt and IRQ_SUM bit 8 stay 0
+as with FIFO_THR = 0.
 
 9.3 Channel registers, base 0x100 + 0x20 x c
 --------------------------------------------
