@@ -469,7 +469,9 @@ LO           ``v <= THR_LO``                         ``v > THR_LO + HYST``
 
 The hysteresis flag of release 1.0 (``cmp_hi_q``, ``cmp_lo_q``) sets on an over decision and
 clears on an under decision, at the compare edge ``x_m``; otherwise it holds. Both are 0 while
-the comparator does not run (from the first edge at which it does not run).
+the comparator does not run: a CTRL write ending at edge *w* that stops it (EN or CMP_EN
+written 0) clears them at edge *w + 1*, as 5.3 does for the pending offset set, and they stay 0
+until it runs again (reset also clears them).
 
 6.3 Event filter
 ----------------
@@ -488,7 +490,8 @@ enable HI_EN / LO_EN, window ``W = *_W_M1 + 1`` (1..32) and threshold ``T = *_T_
   The live flag changes at edge ``x_m + 1 = c_k + 8`` (``SDF_EVF_LAT`` = 1).
 
 With W = T = 1 the vote gives the bypass flag one edge later. The history clears and the live
-flag is 0 while the comparator does not run (from the same edge as the hysteresis flags). LIVE,
+flag is 0 while the comparator does not run: after a CTRL write ending at edge *w* that stops
+it, both clear at edge *w + 1*, the same edge as the hysteresis flags (6.2). LIVE,
 the sticky CMP_HI and CMP_LO bits and the interrupt see the live flag: the event filter's output.
 
 6.4 Trip latency
