@@ -266,7 +266,10 @@ takes the input at the next edge (if the input still differs), so an input chang
 by at most one edge. The sample edge *s_k*, the sync edge *g* and every latency of this
 specification are defined from the first flop's actual value, so they hold unchanged; only the
 mapping from the pin's change to *s_k* moves by zero or one edge. In reset
-the model's hold state is cleared.
+the model's hold state is cleared. The generator is started from the seed once, at time 0, and
+is not reset: it steps at every falling edge of ``clk``, in reset too, so a reset in operation
+does not restart the draws; a run is repeated exactly by the same seed and the same stimulus
+from time 0 (simulation only: the model is not in the design).
 
 4.5 Changing the clock settings
 -------------------------------
