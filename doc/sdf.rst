@@ -200,6 +200,10 @@ other level at *f - 1*. The bit is the data sampled one edge earlier: **s_k = f 
 change their data shortly after their active edge (hold time of a few ns); the sample from
 before the edge is the stable one. Requirements on ``sdf_mclk_in``: period at least 4 clk cycles
 (50 ns), each level at least 1.5 clk cycles. Detected edges are then at least 3 clk cycles apart.
+A modulator clock outside these limits can bring bits faster than the data filter takes them: a new
+integrator snapshot then overwrites one still waiting for the comb, and the comb's hold register
+is overwritten while busy, so samples are lost or wrong and the fixed latency of 5.4 does not
+hold, with no status bit to show it.
 
 4.3 Manchester mode (CLK.MAN = 1, CLK.MODE = 0)
 -----------------------------------------------
