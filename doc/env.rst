@@ -437,8 +437,8 @@ Operands in cycle 12 (``dem_cor_valid``). The edge ending cycle 12 registers x_0
 edges ending cycles 13 .. 24 do one iteration each (x_12 at the end of 24); the edge ending 25
 registers multiplier stage 1 (partial products of ``x_12 * C``), the edge ending 26 stage 2
 (sum), and the edge ending 27 the rounding and clamp: ``cor_mag_q`` and ``cor_valid_q`` hold
-the result in cycle 28, 16 cycles after the operand cycle (``ENV_COR_LAT``). One operand pair per cycle could enter (fully pipelined); the schedule uses one
-per sample.
+the result in cycle 28, 16 cycles after the operand cycle (``ENV_COR_LAT``). One operand pair
+per cycle could enter (fully pipelined); the schedule uses one per sample.
 
 7.6 Decimator (``env_dec``)
 ---------------------------
@@ -447,9 +447,9 @@ Per channel a 26-bit sum, a 6-bit phase and the group's SAT, GAP and FIRST bits.
 of the cycle with ``seq_fin_valid_q``): sum and phase update; when the phase reaches D - 1 the
 completed sum is passed on and the phase returns to 0. The test is phase >= D - 1, so a phase
 past D - 1 (which the DEC lock never allows) also ends the group and cannot hang the channel.
-Stage B: ``sum + 2^(S-1)`` (27 bits).
-Stage C: arithmetic shift by S, sat16, flags: ``dec_valid_q``. D and S travel with the sample
-(taken with it), so a DEC write after a stop never touches a sample in flight.
+Stage B: ``sum + 2^(S-1)`` (27 bits). Stage C: arithmetic shift by S, sat16, flags:
+``dec_valid_q``. D and S travel with the sample (taken with it), so a DEC write after a stop
+never touches a sample in flight.
 
 8. Memories and channel state
 =============================
