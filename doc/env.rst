@@ -891,7 +891,8 @@ omem_rd_data        in   22
 
 Inputs: the APB pins, ``in_level_q[4]``, ``out_level_q[4]``, ``dec_sat_pulse_q[8]``,
 ``out_drop_q[8]``, ``seq_busy_q``, ``seq_prof_q[2]``, ``cmem_apb_data[24]``. Outputs: PRDATA,
-PREADY, PSLVERR, ``regs_irq_q`` (pin ``env_irq``), ``regs_cmem_wr_en``, ``regs_cmem_addr[7]``
+PREADY, PSLVERR, ``regs_irq_q`` (pin ``env_irq``), ``regs_cmem_wr_en`` (the coefficient write
+select flop of the setup phase, gated by the access phase, 11.1), ``regs_cmem_addr[7]``
 (combinational from PADDR: ``30 p + PADDR[6:2]``), ``regs_cmem_wr_data[24]`` and, all flops:
 
 ==================  =====  ========================================
