@@ -222,8 +222,9 @@ k     h_k         k     h_k         k     h_k         k     h_k
 ``Q`` is the Hilbert transform of the band-pass output delayed by 16 samples
 (``H{cos} = sin``), so ``d[n]`` is the envelope of ``u[n-16]`` (16-sample delay on top of the
 filters). The FIR's gain ``|H(f)| = |2 sum h_k/2^22 sin(2 pi k f / fs)|`` is 0.9781 .. 1.0054
-for ``0.05 fs <= f <= 0.45 fs`` (10 kHz .. 90 kHz at 200 kS/s; minimum at 0.05 fs, maximum
-near 0.0746 fs, from the tap table on a grid of step 10^-6 fs); below that it falls: 0.59 at
+for ``0.05 fs <= f <= 0.45 fs`` (10 kHz .. 90 kHz at 200 kS/s; from the tap table on a grid of
+step 10^-6 fs: minimum at 0.05 and 0.45 fs, maximum near 0.0746 and 0.4254 fs, as ``|H|`` is
+symmetric about fs/4); below that it falls: 0.59 at
 0.02 fs (4 kHz), 0.46 at 0.015 fs, 0.32 at 0.01 fs. A resonance below 0.05 fs gives an analytic
 magnitude with a ripple at twice the resonance frequency (the low-pass removes it) and a scale
 below 1; ``scipy.signal.hilbert`` (an ideal transformer) differs from it by that gain error
@@ -912,8 +913,10 @@ regs_shift          40     DEC.SHIFT
 ================
 
 The block's verification is described in *ubiety-spectra: envelope demodulator test plan*:
-the bit-exact NumPy model (model/env) and its tests against SciPy, the unit benches of the
-units of section 12, the top-level tests with their scoreboard figures, the bound checkers and
-the proofs, each derived from this specification. The design side provides ``make lint`` and
-``make elab`` (Yosys structural checks and cell count of ``env_top``), ``make env-synth`` (the
-stock flow's synthesis) and ``make env-sta`` (slow corner, before placement, data pins).
+``env_top`` end to end (top-level tests with their scoreboard figures, bound checkers), every
+unit of section 12 in its own bench, the proofs, the mutants, coverage, and the tests of the
+bit-exact NumPy model (model/env) against SciPy; its expected values come from the model, the
+float64 references or this specification, never from the RTL. The design side provides
+``make lint`` and ``make elab`` (Yosys structural checks and cell count of ``env_top``),
+``make env-synth`` (the stock flow's synthesis) and ``make env-sta`` (slow corner, before
+placement, data pins).
