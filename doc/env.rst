@@ -104,6 +104,7 @@ env_in_ready        out  1      input stream: the block takes it at this edge wh
 env_in_data         in   16     Q15 sample
 env_in_chan         in   3      channel of the sample
 env_in_flags        in   3      bit 0 SAT, bit 1 GAP, bit 2 FIRST of the source; only GAP is used
+                                (FIRST ignored: no channel restart, 8.2)
 env_out_valid       out  1      output stream: an envelope sample is presented
 env_out_ready       in   1      output stream: the sink takes it at this edge when valid
 env_out_data        out  16     Q15 envelope sample
@@ -220,8 +221,10 @@ k     h_k         k     h_k         k     h_k         k     h_k
 
 ``Q`` is the Hilbert transform of the band-pass output delayed by 16 samples
 (``H{cos} = sin``), so ``d[n]`` is the envelope of ``u[n-16]`` (16-sample delay on top of the
-filters). The FIR's gain ``|H(f)| = |2 sum h_k/2^22 sin(2 pi k f / fs)|`` is 0.978 .. 1.001 for
-``0.05 fs <= f <= 0.45 fs`` (10 kHz .. 90 kHz at 200 kS/s); below that it falls: 0.59 at
+filters). The FIR's gain ``|H(f)| = |2 sum h_k/2^22 sin(2 pi k f / fs)|`` is 0.9781 .. 1.0054
+for ``0.05 fs <= f <= 0.45 fs`` (10 kHz .. 90 kHz at 200 kS/s; from the tap table on a grid of
+step 10^-6 fs: minimum at 0.05 and 0.45 fs, maximum near 0.0746 and 0.4254 fs, as ``|H|`` is
+symmetric about fs/4); below that it falls: 0.59 at
 0.02 fs (4 kHz), 0.46 at 0.015 fs, 0.32 at 0.01 fs. A resonance below 0.05 fs gives an analytic
 magnitude with a ripple at twice the resonance frequency (the low-pass removes it) and a scale
 below 1; ``scipy.signal.hilbert`` (an ideal transformer) differs from it by that gain error
@@ -238,9 +241,10 @@ of samples ``mD .. mD + D - 1`` of the run and is emitted when sample ``mD + D -
 
 With D a power of two, ``S = log2(D) + 4`` gives the mean in Q15; smaller S is a gain of
 ``2^(log2(D) + 4 - S)``. Reset value S = 4 (D = 1: ``y = rnd(f, 4)``). Flags of output *m*:
-SAT = a saturation event in any of its D samples or the clamp of y[m]; GAP = 10; FIRST = m = 0
-of the run. A stop (8.2) discards the partial sum; samples of a run are never mixed with those
-of the previous run.
+SAT = a saturation event in any of its D samples or the clamp of y[m]; GAP as section 10
+defines it (earlier outputs of the channel dropped, or an input GAP flag in its D samples);
+FIRST = m = 0 of the run. A stop (8.2) discards the partial sum; samples of a run are never
+mixed with those of the previous run.
 
 6. Cycle budget and schedule
 ============================
@@ -430,20 +434,23 @@ Error bound, for ``r = 16 sqrt(a^2 + b^2)`` (the exact magnitude in Q19) and an 
 7.5 CORDIC pipeline
 -------------------
 
-Operands in cycle 12 (``dem_cor_valid``); edge ending 12: x_0, y_0 registered; the next 12
-edges: one iteration each; then multiplier stage 1 (partial products of ``x_12 * C``), stage 2
-(sum), rounding and clamp: ``cor_mag_q`` and ``cor_valid_q`` in cycle 28 (16 edges after the
-operand edge). One operand pair per cycle could enter (fully pipelined); the schedule uses one
-per sample.
+Operands in cycle 12 (``dem_cor_valid``). The edge ending cycle 12 registers x_0, y_0; the
+edges ending cycles 13 .. 24 do one iteration each (x_12 at the end of 24); the edge ending 25
+registers multiplier stage 1 (partial products of ``x_12 * C``), the edge ending 26 stage 2
+(sum), and the edge ending 27 the rounding and clamp: ``cor_mag_q`` and ``cor_valid_q`` hold
+the result in cycle 28, 16 cycles after the operand cycle (``ENV_COR_LAT``). One operand pair
+per cycle could enter (fully pipelined); the schedule uses one per sample.
 
 7.6 Decimator (``env_dec``)
 ---------------------------
 
 Per channel a 26-bit sum, a 6-bit phase and the group's SAT, GAP and FIRST bits. Stage A (end
 of the cycle with ``seq_fin_valid_q``): sum and phase update; when the phase reaches D - 1 the
-completed sum is passed on and the phase returns to 0. Stage B: ``sum + 2^(S-1)`` (27 bits).
-Stage C: arithmetic shift by S, sat16, flags: ``dec_valid_q``. D and S travel with the sample
-(taken with it), so a DEC write after a stop never touches a sample in flight.
+completed sum is passed on and the phase returns to 0. The test is phase >= D - 1, so a phase
+past D - 1 (which the DEC lock never allows) also ends the group and cannot hang the channel.
+Stage B: ``sum + 2^(S-1)`` (27 bits). Stage C: arithmetic shift by S, sat16, flags:
+``dec_valid_q``. D and S travel with the sample (taken with it), so a DEC write after a stop
+never touches a sample in flight.
 
 8. Memories and channel state
 =============================
@@ -491,6 +498,12 @@ a stopped channel is discarded at the restart. The settings a sample uses (MODE,
 NLP, D, S) are taken with it. Samples of the old run still in the input FIFO at a restart are
 processed as samples of the new run.
 
+The input FIRST flag is ignored: only CTRL.EN starts a run. A restart of the source (FIRST on
+one of its samples) does not restart the channel; the filters' state, the delay line, the
+sample counters and the decimation phase run on across the break, and the next output carries
+no FIRST. Software that wants a clean start after a source restart stops and starts the
+channel (CTRL.EN 1 -> 0 -> 1).
+
 9. Saturation, errors and references
 ====================================
 
@@ -526,7 +539,7 @@ sections' transfer functions), the cascade output error is at most
 input error e into at most ``2|u| e / 2^19 + e^2 / 2^19 + 0.5`` Q19 units; AMAG: v adds 0.5 Q15,
 Q adds 0.5 Q15 plus ``sum |h_k| 2^-22 * 2`` times the error of v (2.05 times), the CORDIC 3 Q19
 units (7.4), and the magnitude is 1-Lipschitz in (I, Q). Against ``scipy.signal.hilbert`` add
-``(1 - |H(f)|) A`` for a band-pass signal of amplitude A at frequency f (5.4). The decimator adds
+``|1 - |H(f)|| A`` for a band-pass signal of amplitude A at frequency f (5.4). The decimator adds
 0.5 output LSB (rounding). The comparison bound of a test is this sum for its coefficients.
 
 10. Output FIFO and stream
@@ -560,11 +573,25 @@ sample offered with ``env_in_ready`` = 1 always fits.
 -----------------
 
 ``PREADY`` is always 1. ``PRDATA`` and ``PSLVERR`` are flops loaded at the edge that ends the
-setup phase and cleared at the edge that ends the access phase (``PRDATA`` is 0 for a write);
-a write acts at the edge that ends the access phase. Byte lanes with ``PSTRB`` 0 keep their
-bits; range checks look at the merged word. Reserved bits read 0 and ignore writes. The error
-is decided with the state of the setup cycle (locks included); the write acts at the end of the
-access phase exactly when ``PSLVERR`` is 0.
+setup phase and cleared at the edge that ends the access phase (``PRDATA`` is 0 for a write).
+Byte lanes with ``PSTRB`` 0 keep their bits; range checks look at the merged word. Reserved
+bits read 0 and ignore writes.
+
+All access checks (address, read-only, locks, ranges) are decided in the setup cycle
+(``PSEL`` = 1, ``PENABLE`` = 0) with the state of that cycle. A write that passes them loads
+a write select (one flop per target register) at the edge that ends its setup phase, and acts
+at the edge that ends the access phase (``PSEL`` = ``PENABLE`` = 1) that follows it; the
+select is cleared at that edge. So a write acts exactly when its ``PSLVERR`` is 0, and:
+
+* an access phase without a setup phase in the cycle before it, or after the setup phase of a
+  read, writes nothing;
+* a lock that changes between the setup and the access cycle does not change the outcome.
+
+The master keeps ``PADDR``, ``PWRITE``, ``PWDATA`` and ``PSTRB`` stable from the setup to the
+access cycle (APB4 rule): the access phase writes the data, strobes and coefficient address it
+finds on the pins, which are the ones the setup cycle checked. The bound APB checker of the
+test benches asserts this rule at every transfer; a master that breaks it can write a value
+that was not checked.
 ``PSLVERR`` = 1, with no state change, for:
 
 * an address outside the map, or ``PADDR[1:0]`` != 0 (read or write; PRDATA 0);
@@ -865,7 +892,8 @@ omem_rd_data        in   22
 
 Inputs: the APB pins, ``in_level_q[4]``, ``out_level_q[4]``, ``dec_sat_pulse_q[8]``,
 ``out_drop_q[8]``, ``seq_busy_q``, ``seq_prof_q[2]``, ``cmem_apb_data[24]``. Outputs: PRDATA,
-PREADY, PSLVERR, ``regs_irq_q`` (pin ``env_irq``), ``regs_cmem_wr_en``, ``regs_cmem_addr[7]``
+PREADY, PSLVERR, ``regs_irq_q`` (pin ``env_irq``), ``regs_cmem_wr_en`` (the coefficient write
+select flop of the setup phase, gated by the access phase, 11.1), ``regs_cmem_addr[7]``
 (combinational from PADDR: ``30 p + PADDR[6:2]``), ``regs_cmem_wr_data[24]`` and, all flops:
 
 ==================  =====  ========================================
@@ -884,7 +912,11 @@ regs_shift          40     DEC.SHIFT
 13. Verification
 ================
 
-Written and run by others from this specification: the NumPy model (model/env), unit and top
-tests, the test plan, bound checkers and proofs. The design side provides ``make lint`` and
-``make elab`` (Yosys structural checks and cell count of ``env_top``), ``make env-synth`` (the
-stock flow's synthesis) and ``make env-sta`` (slow corner, before placement, data pins).
+The block's verification is described in *ubiety-spectra: envelope demodulator test plan*:
+``env_top`` end to end (top-level tests with their scoreboard figures, bound checkers), every
+unit of section 12 in its own bench, the proofs, the mutants, coverage, and the tests of the
+bit-exact NumPy model (model/env) against SciPy; its expected values come from the model, the
+float64 references or this specification, never from the RTL. The design side provides
+``make lint`` and ``make elab`` (Yosys structural checks and cell count of ``env_top``),
+``make env-synth`` (the stock flow's synthesis) and ``make env-sta`` (slow corner, before
+placement, data pins).
