@@ -1,0 +1,171 @@
+// Band-energy alarm average and max-hold (band-energy alarm specification, sections 5.2, 5.4
+// and 10.5): reads a channel's AVG and MAX rows, forms E - E_avg and the new maximum (a1), adds
+// the shifted difference and writes ENERGY, AVG and MAX at the update edge (a2).
+module bea_avg (
+    input  wire          clk,
+    input  wire          rst_n,
+    // merged frame result
+    input  wire          top_frm_valid,
+    input  wire [   2:0] top_frm_chan,
+    input  wire          top_frm_bad,
+    input  wire [ 287:0] top_frm_energy,
+    // settings and commands
+    input  wire [   7:0] regs_en,
+    input  wire          regs_maxclr_wr,
+    input  wire [   2:0] regs_maxclr_chan,
+    input  wire [   7:0] regs_maxclr_mask,
+    // verilator lint_off UNUSEDSIGNAL
+    // only AVG_A is used here; the other BAND fields are for bea_energy and bea_level
+    input  wire [2047:0] mem_band_cfg,
+    // verilator lint_on UNUSEDSIGNAL
+    // rows of the frame's channel
+    input  wire [ 287:0] mem_avg_row,
+    input  wire [ 287:0] mem_max_row,
+    output wire [   2:0] avg_rd_chan,
+    // row writes at the update edge
+    output wire          avg_wr_en,
+    output wire [   2:0] avg_wr_chan,
+    output wire [ 287:0] avg_wr_e,
+    output wire [ 287:0] avg_wr_avg,
+    output wire [ 287:0] avg_wr_max,
+    // state for the register bank
+    output reg  [   7:0] avg_primed_q,
+    output reg  [  63:0] avg_clr_q,
+    // to bea_level
+    output reg           avg_out_valid_q,
+    output reg  [   2:0] avg_out_chan_q,
+    output reg           avg_out_bad_q,
+    output reg  [ 287:0] avg_out_avg_q
+);
+  // verilator lint_off UNUSEDPARAM
+  // shared definitions: each unit uses only a subset
+  `include "bea_defs.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  localparam integer AVG_NB = BEA_NBAND;
+  localparam integer AVG_ROW_W = AVG_NB * BEA_E_W;
+
+  // ---------------------------------------------------------------- a1 registers
+  reg                           avg_valid_a1_q;
+  reg  [          BEA_CH_W-1:0] avg_chan_a1_q;
+  reg                           avg_bad_a1_q;
+  reg                           avg_primed_a1_q;
+  reg  [         AVG_ROW_W-1:0] avg_e_a1_q;
+  reg  [         AVG_ROW_W-1:0] avg_old_a1_q;
+  reg  [         AVG_ROW_W-1:0] avg_max_a1_q;  // new max-hold
+  reg  [ AVG_NB*BEA_DIFF_W-1:0] avg_diff_a1_q;
+  reg  [AVG_NB*BEA_AVG_A_W-1:0] avg_shift_a1_q;
+  reg  [            AVG_NB-1:0] avg_clr_a1_q;  // clears taken by this spectrum
+
+  wire                          avg_primed_now;
+  wire [            AVG_NB-1:0] avg_clr_now;
+  wire [         AVG_ROW_W-1:0] avg_max_new;
+  wire [ AVG_NB*BEA_DIFF_W-1:0] avg_diff;
+  wire [AVG_NB*BEA_AVG_A_W-1:0] avg_shift;
+  wire [         AVG_ROW_W-1:0] avg_new;
+
+  assign avg_rd_chan = top_frm_chan;
+  assign avg_primed_now = avg_primed_q[top_frm_chan];
+  assign avg_clr_now = avg_clr_q[top_frm_chan*AVG_NB+:AVG_NB];
+
+  genvar band;
+  generate
+    for (band = 0; band < AVG_NB; band = band + 1) begin : g_band
+      wire [BEA_E_W-1:0] avg_e;
+      wire [BEA_E_W-1:0] avg_old;
+      wire [BEA_E_W-1:0] avg_max_old;
+      assign avg_e = top_frm_energy[band*BEA_E_W+:BEA_E_W];
+      assign avg_old = mem_avg_row[band*BEA_E_W+:BEA_E_W];
+      assign avg_max_old = mem_max_row[band*BEA_E_W+:BEA_E_W];
+
+      // a1: the stored maximum counts only after PRIMED and without a pending clear.
+      assign avg_max_new[band*BEA_E_W+:BEA_E_W] =
+          (avg_primed_now && !avg_clr_now[band] && (avg_max_old >= avg_e)) ? avg_max_old : avg_e;
+      assign avg_diff[band*BEA_DIFF_W+:BEA_DIFF_W] = {1'b0, avg_e} - {1'b0, avg_old};
+      assign avg_shift[band*BEA_AVG_A_W+:BEA_AVG_A_W] =
+          mem_band_cfg[(top_frm_chan*AVG_NB+band)*BEA_CFG_W+BEA_F_AVG_A_LSB+:BEA_AVG_A_W];
+
+      // a2: E_avg + ((E - E_avg) >>> A), exact; the sum stays within [0, 2^35].
+      wire signed [BEA_DIFF_W-1:0] avg_step;
+      // verilator lint_off UNUSEDSIGNAL
+      // bit 36 of the sum is always 0 (section 5.2)
+      wire        [BEA_DIFF_W-1:0] avg_sum;
+      // verilator lint_on UNUSEDSIGNAL
+      assign avg_step = $signed(
+          avg_diff_a1_q[band*BEA_DIFF_W+:BEA_DIFF_W]
+      ) >>> avg_shift_a1_q[band*BEA_AVG_A_W+:BEA_AVG_A_W];
+      assign avg_sum = {1'b0, avg_old_a1_q[band*BEA_E_W+:BEA_E_W]} + avg_step;
+      assign avg_new[band*BEA_E_W+:BEA_E_W] = avg_primed_a1_q ? avg_sum[BEA_E_W-1:0]
+          : avg_e_a1_q[band*BEA_E_W+:BEA_E_W];
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      avg_valid_a1_q  <= 1'b0;
+      avg_chan_a1_q   <= {BEA_CH_W{1'b0}};
+      avg_bad_a1_q    <= 1'b0;
+      avg_primed_a1_q <= 1'b0;
+      avg_e_a1_q      <= {AVG_ROW_W{1'b0}};
+      avg_old_a1_q    <= {AVG_ROW_W{1'b0}};
+      avg_max_a1_q    <= {AVG_ROW_W{1'b0}};
+      avg_diff_a1_q   <= {AVG_NB * BEA_DIFF_W{1'b0}};
+      avg_shift_a1_q  <= {AVG_NB * BEA_AVG_A_W{1'b0}};
+      avg_clr_a1_q    <= {AVG_NB{1'b0}};
+    end else begin
+      avg_valid_a1_q  <= top_frm_valid;
+      avg_chan_a1_q   <= top_frm_chan;
+      avg_bad_a1_q    <= top_frm_bad;
+      avg_primed_a1_q <= avg_primed_now;
+      avg_e_a1_q      <= top_frm_energy;
+      avg_old_a1_q    <= mem_avg_row;
+      avg_max_a1_q    <= avg_max_new;
+      avg_diff_a1_q   <= avg_diff;
+      avg_shift_a1_q  <= avg_shift;
+      avg_clr_a1_q    <= avg_clr_now;
+    end
+  end
+
+  // ---------------------------------------------------------------- a2: update edge
+  assign avg_wr_en   = avg_valid_a1_q && !avg_bad_a1_q;
+  assign avg_wr_chan = avg_chan_a1_q;
+  assign avg_wr_e    = avg_e_a1_q;
+  assign avg_wr_avg  = avg_new;
+  assign avg_wr_max  = avg_max_a1_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      avg_out_valid_q <= 1'b0;
+      avg_out_chan_q  <= {BEA_CH_W{1'b0}};
+      avg_out_bad_q   <= 1'b0;
+      avg_out_avg_q   <= {AVG_ROW_W{1'b0}};
+    end else begin
+      avg_out_valid_q <= avg_valid_a1_q;
+      avg_out_chan_q  <= avg_chan_a1_q;
+      avg_out_bad_q   <= avg_bad_a1_q;
+      avg_out_avg_q   <= avg_new;
+    end
+  end
+
+  // PRIMED clears at every edge ending a cycle with EN = 0 (section 5.4), over an update. A
+  // clear written at the update edge itself stays pending for the next spectrum.
+  genvar ch;
+  generate
+    for (ch = 0; ch < BEA_NCH; ch = ch + 1) begin : g_ch
+      wire avg_upd_ch;
+      assign avg_upd_ch = avg_wr_en && (avg_wr_chan == ch);
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          avg_primed_q[ch] <= 1'b0;
+          avg_clr_q[ch*AVG_NB+:AVG_NB] <= {AVG_NB{1'b0}};
+        end else begin
+          avg_primed_q[ch] <= regs_en[ch] && (avg_primed_q[ch] || avg_upd_ch);
+          avg_clr_q[ch*AVG_NB+:AVG_NB] <= (avg_clr_q[ch*AVG_NB+:AVG_NB]
+              & ~(avg_upd_ch ? avg_clr_a1_q : {AVG_NB{1'b0}}))
+              | ((regs_maxclr_wr && (regs_maxclr_chan == ch)) ? regs_maxclr_mask : {AVG_NB{1'b0}});
+        end
+      end
+    end
+  endgenerate
+
+endmodule

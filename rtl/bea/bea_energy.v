@@ -1,0 +1,181 @@
+// Band-energy alarm band sums of one source (band-energy alarm specification, sections 5.1
+// and 10.4): two squares per cycle from byte products, the pair's share of each of the
+// channel's eight bands, and 36-bit band sums delivered when the spectrum closes.
+module bea_energy (
+    input  wire          clk,
+    input  wire          rst_n,
+    // pair tokens
+    input  wire          tok_valid,
+    input  wire          tok_close,
+    input  wire [   3:0] tok_idx,
+    input  wire [  15:0] tok_x0,
+    input  wire [  15:0] tok_x1,
+    input  wire [   2:0] tok_chan,
+    input  wire          tok_bad,
+    input  wire          tok_ok,
+    // BAND registers (LO and HI used)
+    // verilator lint_off UNUSEDSIGNAL
+    // the other BAND fields are for bea_avg and bea_level
+    input  wire [2047:0] mem_band_cfg,
+    // verilator lint_on UNUSEDSIGNAL
+    // frame result
+    output reg           en_res_valid_q,
+    output reg  [   2:0] en_res_chan_q,
+    output reg           en_res_bad_q,
+    output reg           en_res_ok_q,
+    output reg  [ 287:0] en_res_energy_q
+);
+  // verilator lint_off UNUSEDPARAM
+  // shared definitions: each unit uses only a subset
+  `include "bea_defs.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  localparam integer EN_NB = BEA_NBAND;
+  localparam integer EN_PP_W = 2 * BEA_BYTE_W;  // byte product
+
+  // ---------------------------------------------------------------- stage registers
+  // e1: magnitudes and band membership
+  reg  [           BEA_MAG_W-1:0] en_mag0_e1_q;
+  reg  [           BEA_MAG_W-1:0] en_mag1_e1_q;
+  reg  [               EN_NB-1:0] en_in0_e1_q;
+  reg  [               EN_NB-1:0] en_in1_e1_q;
+  // e2: byte products (high x high, high x low, low x low) of both bins
+  reg  [             EN_PP_W-1:0] en_hh0_e2_q;
+  reg  [             EN_PP_W-1:0] en_hl0_e2_q;
+  reg  [             EN_PP_W-1:0] en_ll0_e2_q;
+  reg  [             EN_PP_W-1:0] en_hh1_e2_q;
+  reg  [             EN_PP_W-1:0] en_hl1_e2_q;
+  reg  [             EN_PP_W-1:0] en_ll1_e2_q;
+  reg  [               EN_NB-1:0] en_in0_e2_q;
+  reg  [               EN_NB-1:0] en_in1_e2_q;
+  // e3: squares
+  reg  [            BEA_SQ_W-1:0] en_sq0_e3_q;
+  reg  [            BEA_SQ_W-1:0] en_sq1_e3_q;
+  reg  [               EN_NB-1:0] en_in0_e3_q;
+  reg  [               EN_NB-1:0] en_in1_e3_q;
+  // e4: the pair's contribution to each band
+  reg  [EN_NB*BEA_PAIR_SUM_W-1:0] en_part_e4_q;
+  // e5: band sums
+  reg  [       EN_NB*BEA_E_W-1:0] en_acc_q;
+  // close, channel, bad and ok ride along e1 .. e4
+  reg  [                     4:1] en_close_q;
+  reg  [          4*BEA_CH_W-1:0] en_chan_q;
+  reg  [                     4:1] en_bad_q;
+  reg  [                     4:1] en_ok_q;
+
+  wire [           BEA_MAG_W-1:0] en_mag0;
+  wire [           BEA_MAG_W-1:0] en_mag1;
+  wire [           BEA_IDX_W-1:0] en_k0;
+  wire [           BEA_IDX_W-1:0] en_k1;
+  wire [               EN_NB-1:0] en_in0;
+  wire [               EN_NB-1:0] en_in1;
+  wire [            BEA_SQ_W-1:0] en_sq0;
+  wire [            BEA_SQ_W-1:0] en_sq1;
+  wire [EN_NB*BEA_PAIR_SUM_W-1:0] en_part;
+  wire [       EN_NB*BEA_E_W-1:0] en_sum;
+
+  // |X| fits 16 bits unsigned, 32768 included.
+  assign en_mag0 = tok_x0[BEA_BIN_W-1] ? (~tok_x0 + 1'b1) : tok_x0;
+  assign en_mag1 = tok_x1[BEA_BIN_W-1] ? (~tok_x1 + 1'b1) : tok_x1;
+  assign en_k0   = {tok_idx, 1'b0};
+  assign en_k1   = {tok_idx, 1'b1};
+
+  genvar band;
+  generate
+    for (band = 0; band < EN_NB; band = band + 1) begin : g_band
+      wire [BEA_IDX_W-1:0] en_lo;
+      wire [BEA_IDX_W-1:0] en_hi;
+      assign en_lo = mem_band_cfg[(tok_chan*EN_NB+band)*BEA_CFG_W+BEA_F_LO_LSB+:BEA_IDX_W];
+      assign en_hi = mem_band_cfg[(tok_chan*EN_NB+band)*BEA_CFG_W+BEA_F_HI_LSB+:BEA_IDX_W];
+      assign en_in0[band] = tok_valid && (en_lo <= en_k0) && (en_k0 <= en_hi);
+      assign en_in1[band] = tok_valid && (en_lo <= en_k1) && (en_k1 <= en_hi);
+
+      assign en_part[band*BEA_PAIR_SUM_W+:BEA_PAIR_SUM_W] =
+          (en_in0_e3_q[band] ? {1'b0, en_sq0_e3_q} : {BEA_PAIR_SUM_W{1'b0}})
+          + (en_in1_e3_q[band] ? {1'b0, en_sq1_e3_q} : {BEA_PAIR_SUM_W{1'b0}});
+
+      assign en_sum[band*BEA_E_W+:BEA_E_W] = en_acc_q[band*BEA_E_W+:BEA_E_W]
+          + {{BEA_E_W - BEA_PAIR_SUM_W{1'b0}}, en_part_e4_q[band*BEA_PAIR_SUM_W+:BEA_PAIR_SUM_W]};
+    end
+  endgenerate
+
+  // |X|^2 = hh 2^16 + 2 hl 2^8 + ll, exact in 31 bits (at most 2^30; hh <= 2^14).
+  assign en_sq0 = ({{BEA_SQ_W - EN_PP_W{1'b0}}, en_hh0_e2_q} << 16)
+      + {{BEA_SQ_W - EN_PP_W - 9{1'b0}}, en_hl0_e2_q, 9'd0}
+      + {{BEA_SQ_W - EN_PP_W{1'b0}}, en_ll0_e2_q};
+  assign en_sq1 = ({{BEA_SQ_W - EN_PP_W{1'b0}}, en_hh1_e2_q} << 16)
+      + {{BEA_SQ_W - EN_PP_W - 9{1'b0}}, en_hl1_e2_q, 9'd0}
+      + {{BEA_SQ_W - EN_PP_W{1'b0}}, en_ll1_e2_q};
+
+  // ---------------------------------------------------------------- e1 .. e4
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      en_mag0_e1_q <= {BEA_MAG_W{1'b0}};
+      en_mag1_e1_q <= {BEA_MAG_W{1'b0}};
+      en_in0_e1_q  <= {EN_NB{1'b0}};
+      en_in1_e1_q  <= {EN_NB{1'b0}};
+      en_hh0_e2_q  <= {EN_PP_W{1'b0}};
+      en_hl0_e2_q  <= {EN_PP_W{1'b0}};
+      en_ll0_e2_q  <= {EN_PP_W{1'b0}};
+      en_hh1_e2_q  <= {EN_PP_W{1'b0}};
+      en_hl1_e2_q  <= {EN_PP_W{1'b0}};
+      en_ll1_e2_q  <= {EN_PP_W{1'b0}};
+      en_in0_e2_q  <= {EN_NB{1'b0}};
+      en_in1_e2_q  <= {EN_NB{1'b0}};
+      en_sq0_e3_q  <= {BEA_SQ_W{1'b0}};
+      en_sq1_e3_q  <= {BEA_SQ_W{1'b0}};
+      en_in0_e3_q  <= {EN_NB{1'b0}};
+      en_in1_e3_q  <= {EN_NB{1'b0}};
+      en_part_e4_q <= {EN_NB * BEA_PAIR_SUM_W{1'b0}};
+      en_close_q   <= 4'd0;
+      en_chan_q    <= {4 * BEA_CH_W{1'b0}};
+      en_bad_q     <= 4'd0;
+      en_ok_q      <= 4'd0;
+    end else begin
+      en_mag0_e1_q <= en_mag0;
+      en_mag1_e1_q <= en_mag1;
+      en_in0_e1_q  <= en_in0;
+      en_in1_e1_q  <= en_in1;
+      en_hh0_e2_q  <= {8'd0, en_mag0_e1_q[15:8]} * {8'd0, en_mag0_e1_q[15:8]};
+      en_hl0_e2_q  <= {8'd0, en_mag0_e1_q[15:8]} * {8'd0, en_mag0_e1_q[7:0]};
+      en_ll0_e2_q  <= {8'd0, en_mag0_e1_q[7:0]} * {8'd0, en_mag0_e1_q[7:0]};
+      en_hh1_e2_q  <= {8'd0, en_mag1_e1_q[15:8]} * {8'd0, en_mag1_e1_q[15:8]};
+      en_hl1_e2_q  <= {8'd0, en_mag1_e1_q[15:8]} * {8'd0, en_mag1_e1_q[7:0]};
+      en_ll1_e2_q  <= {8'd0, en_mag1_e1_q[7:0]} * {8'd0, en_mag1_e1_q[7:0]};
+      en_in0_e2_q  <= en_in0_e1_q;
+      en_in1_e2_q  <= en_in1_e1_q;
+      en_sq0_e3_q  <= en_sq0;
+      en_sq1_e3_q  <= en_sq1;
+      en_in0_e3_q  <= en_in0_e2_q;
+      en_in1_e3_q  <= en_in1_e2_q;
+      en_part_e4_q <= en_part;
+      en_close_q   <= {en_close_q[3:1], tok_close};
+      en_chan_q    <= {en_chan_q[3*BEA_CH_W-1:0], tok_chan};
+      en_bad_q     <= {en_bad_q[3:1], tok_bad};
+      en_ok_q      <= {en_ok_q[3:1], tok_ok};
+    end
+  end
+
+  // ---------------------------------------------------------------- e5: band sums
+  // The sums restart from zero after a close; a close delivers them with its own pair added.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      en_acc_q        <= {EN_NB * BEA_E_W{1'b0}};
+      en_res_valid_q  <= 1'b0;
+      en_res_chan_q   <= {BEA_CH_W{1'b0}};
+      en_res_bad_q    <= 1'b0;
+      en_res_ok_q     <= 1'b0;
+      en_res_energy_q <= {EN_NB * BEA_E_W{1'b0}};
+    end else begin
+      en_acc_q       <= en_close_q[4] ? {EN_NB * BEA_E_W{1'b0}} : en_sum;
+      en_res_valid_q <= en_close_q[4];
+      if (en_close_q[4]) begin
+        en_res_chan_q   <= en_chan_q[3*BEA_CH_W+:BEA_CH_W];
+        en_res_bad_q    <= en_bad_q[4];
+        en_res_ok_q     <= en_ok_q[4];
+        en_res_energy_q <= en_sum;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,384 @@
+// Band-energy alarm register bank (band-energy alarm specification, sections 8 and 9): APB4
+// slave without wait states, band settings locked while a channel runs, sticky status with
+// write one to clear, counters, the HI shadow of 36-bit reads and the level interrupt.
+module bea_regs (
+    input  wire        clk,
+    input  wire        rst_n,
+    // APB4 slave
+    input  wire        PSEL,
+    input  wire        PENABLE,
+    input  wire        PWRITE,
+    input  wire [11:0] PADDR,
+    input  wire [31:0] PWDATA,
+    input  wire [ 3:0] PSTRB,
+    // verilator lint_off UNUSEDSIGNAL
+    // no protected registers: the protection type does not change any access
+    input  wire [ 2:0] PPROT,
+    // verilator lint_on UNUSEDSIGNAL
+    output wire [31:0] PRDATA,
+    output wire        PREADY,
+    output wire        PSLVERR,
+    // storage
+    input  wire [35:0] mem_apb_rd_data,
+    output wire        regs_mem_wr_en,
+    output wire [ 2:0] regs_mem_chan,
+    output wire [ 2:0] regs_mem_band,
+    output wire [ 2:0] regs_mem_reg,
+    output wire [31:0] regs_mem_wr_data,
+    // status sources
+    input  wire [ 7:0] avg_primed_q,
+    input  wire [63:0] avg_clr_q,
+    input  wire [63:0] lvl_warn_q,
+    input  wire [63:0] lvl_alarm_q,
+    input  wire [ 7:0] lvl_pin_warn_q,
+    input  wire [ 7:0] lvl_pin_alarm_q,
+    input  wire        lvl_dec_valid_q,
+    input  wire [ 2:0] lvl_dec_chan_q,
+    input  wire        lvl_dec_bad_q,
+    input  wire        in_seq_err_q,
+    input  wire        tap_outside_q,
+    input  wire        tap_overlap_q,
+    input  wire        tap_stray_q,
+    output reg         regs_irq_q,
+    // commands and settings
+    output wire        regs_maxclr_wr,
+    output wire [ 2:0] regs_maxclr_chan,
+    output wire [ 7:0] regs_maxclr_mask,
+    output reg  [ 7:0] regs_en,
+    output reg  [ 7:0] regs_src,
+    output reg         regs_tap_en,
+    output reg  [25:0] regs_tap_base,
+    output reg  [25:0] regs_tap_stride,
+    output reg  [ 3:0] regs_tap_chans
+);
+  // verilator lint_off UNUSEDPARAM
+  // shared definitions: each unit uses only a subset
+  `include "bea_defs.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  localparam integer REGS_DW = BEA_APB_DW;
+  localparam [REGS_DW-1:0] REGS_ZERO = {REGS_DW{1'b0}};
+  localparam [BEA_CNT_W-1:0] REGS_CNT_MAX = {BEA_CNT_W{1'b1}};
+  localparam [BEA_F_CNT_OVERLAP_W-1:0] REGS_CNT8_MAX = {BEA_F_CNT_OVERLAP_W{1'b1}};
+  localparam [6:0] REGS_PERCH_CNT = BEA_A_CNT[11:5];
+  localparam [6:0] REGS_PERCH_LEVELS = BEA_A_LEVELS[11:5];
+  localparam [6:0] REGS_PERCH_MAXCLR = BEA_A_MAXCLR[11:5];
+  localparam [BEA_CHANS_W-1:0] REGS_CHANS_MAX = BEA_NCH[BEA_CHANS_W-1:0];
+  localparam [BEA_DEB_W-1:0] REGS_DEB_ZERO = {BEA_DEB_W{1'b0}};
+
+  // ---------------------------------------------------------------- state
+  reg  [            REGS_DW-1:0] regs_prdata_q;
+  reg                            regs_pslverr_q;
+  reg  [           BEA_ST_W-1:0] regs_status_q;
+  reg  [           BEA_ST_W-1:0] regs_irq_en_q;
+  reg  [            BEA_NCH-1:0] regs_warn_prev_q;
+  reg  [            BEA_NCH-1:0] regs_alarm_prev_q;
+  reg  [           BEA_HI_W-1:0] regs_hi_q;
+  reg  [BEA_F_CNT_OUTSIDE_W-1:0] regs_outside_cnt_q;
+  reg  [BEA_F_CNT_OVERLAP_W-1:0] regs_overlap_cnt_q;
+  reg  [  BEA_F_CNT_STRAY_W-1:0] regs_stray_cnt_q;
+  reg  [  BEA_NCH*BEA_CNT_W-1:0] regs_frames_q;
+  reg  [  BEA_NCH*BEA_CNT_W-1:0] regs_bad_q;
+
+  // ---------------------------------------------------------------- decode
+  wire                           regs_setup;
+  wire                           regs_access;
+  wire [            REGS_DW-1:0] regs_wmask;
+  wire                           regs_aligned;
+  wire                           regs_hit_id;
+  wire                           regs_hit_ctrl;
+  wire                           regs_hit_tap_base;
+  wire                           regs_hit_tap_stride;
+  wire                           regs_hit_tap_chans;
+  wire                           regs_hit_status;
+  wire                           regs_hit_irq_en;
+  wire                           regs_hit_live;
+  wire                           regs_hit_tap_cnt;
+  wire                           regs_hit_hi;
+  wire                           regs_hit_cnt;
+  wire                           regs_hit_levels;
+  wire                           regs_hit_maxclr;
+  wire                           regs_hit_band;
+  wire                           regs_hit_tap_cfg;
+  wire                           regs_mapped;
+  wire [           BEA_CH_W-1:0] regs_perch_idx;
+  wire                           regs_band_value;  // ENERGY, AVG or MAX (read-only)
+  wire                           regs_err_unmapped;
+  wire                           regs_err_read_only;
+  wire                           regs_err_locked;
+  wire                           regs_err_range;
+  wire                           regs_err;
+  wire                           regs_wr;
+  wire                           regs_rd_setup;
+  // ---------------------------------------------------------------- words
+  wire [            REGS_DW-1:0] regs_ctrl_w;
+  wire [            REGS_DW-1:0] regs_tap_base_w;
+  wire [            REGS_DW-1:0] regs_tap_stride_w;
+  wire [            REGS_DW-1:0] regs_tap_chans_w;
+  wire [            REGS_DW-1:0] regs_status_w;
+  wire [            REGS_DW-1:0] regs_irq_en_w;
+  wire [            REGS_DW-1:0] regs_live_w;
+  wire [            REGS_DW-1:0] regs_tap_cnt_w;
+  wire [            REGS_DW-1:0] regs_hi_w;
+  wire [            REGS_DW-1:0] regs_cnt_w;
+  wire [            REGS_DW-1:0] regs_levels_w;
+  wire [            BEA_E_W-1:0] regs_value;  // ENERGY, AVG or MAX as read (0 unless PRIMED)
+  wire [            REGS_DW-1:0] regs_band_w;
+  wire [            REGS_DW-1:0] regs_rd_word;
+  // verilator lint_off UNUSEDSIGNAL
+  // reserved bits of a merged word are not stored
+  wire [            REGS_DW-1:0] regs_w1c;
+  wire [            REGS_DW-1:0] regs_ctrl_new;
+  wire [            REGS_DW-1:0] regs_tap_base_new;
+  wire [            REGS_DW-1:0] regs_tap_stride_new;
+  wire [            REGS_DW-1:0] regs_tap_chans_new;
+  wire [            REGS_DW-1:0] regs_irq_en_new;
+  // verilator lint_on UNUSEDSIGNAL
+  wire [            REGS_DW-1:0] regs_band_new;
+  wire [           BEA_ST_W-1:0] regs_status_set;
+  wire [            BEA_NCH-1:0] regs_bad_set;
+
+  // A transfer is a setup cycle followed by one access cycle (PREADY is always 1).
+  assign regs_setup = PSEL && !PENABLE;
+  assign regs_access = PSEL && PENABLE;
+  assign regs_wmask = {{8{PSTRB[3]}}, {8{PSTRB[2]}}, {8{PSTRB[1]}}, {8{PSTRB[0]}}};
+
+  assign regs_aligned = (PADDR[1:0] == 2'b00);
+  assign regs_hit_id = (PADDR == BEA_A_ID);
+  assign regs_hit_ctrl = (PADDR == BEA_A_CTRL);
+  assign regs_hit_tap_base = (PADDR == BEA_A_TAP_BASE);
+  assign regs_hit_tap_stride = (PADDR == BEA_A_TAP_STRIDE);
+  assign regs_hit_tap_chans = (PADDR == BEA_A_TAP_CHANS);
+  assign regs_hit_status = (PADDR == BEA_A_STATUS);
+  assign regs_hit_irq_en = (PADDR == BEA_A_IRQ_EN);
+  assign regs_hit_live = (PADDR == BEA_A_LIVE);
+  assign regs_hit_tap_cnt = (PADDR == BEA_A_TAP_CNT);
+  assign regs_hit_hi = (PADDR == BEA_A_HI);
+  // The per-channel groups and band blocks start at multiples of their size, so the channel,
+  // band and register numbers are address bits.
+  assign regs_hit_cnt = (PADDR[11:5] == REGS_PERCH_CNT);
+  assign regs_hit_levels = (PADDR[11:5] == REGS_PERCH_LEVELS);
+  assign regs_hit_maxclr = (PADDR[11:5] == REGS_PERCH_MAXCLR);
+  assign regs_hit_band = PADDR[11];
+  assign regs_hit_tap_cfg = regs_hit_tap_base || regs_hit_tap_stride || regs_hit_tap_chans;
+  assign regs_mapped = regs_hit_id || regs_hit_ctrl || regs_hit_tap_cfg || regs_hit_status
+      || regs_hit_irq_en || regs_hit_live || regs_hit_tap_cnt || regs_hit_hi || regs_hit_cnt
+      || regs_hit_levels || regs_hit_maxclr || regs_hit_band;
+  assign regs_perch_idx = PADDR[4:2];
+  assign regs_mem_chan = PADDR[10:8];
+  assign regs_mem_band = PADDR[7:5];
+  assign regs_mem_reg = PADDR[4:2];
+  assign regs_band_value = (regs_mem_reg >= BEA_R_ENERGY);
+
+  // Range checks look at the fields as they would be after the write (unstrobed lanes kept).
+  assign regs_tap_chans_new = (regs_tap_chans_w & ~regs_wmask) | (PWDATA & regs_wmask);
+  assign regs_band_new = (mem_apb_rd_data[REGS_DW-1:0] & ~regs_wmask) | (PWDATA & regs_wmask);
+
+  assign regs_err_unmapped = !regs_aligned || !regs_mapped;
+  assign regs_err_read_only = PWRITE && (regs_hit_id || regs_hit_live || regs_hit_hi
+      || regs_hit_levels || (regs_hit_band && regs_band_value));
+  assign regs_err_locked = PWRITE && ((regs_hit_band && !regs_band_value
+      && regs_en[regs_mem_chan]) || (regs_hit_tap_cfg && regs_tap_en));
+  assign regs_err_range = PWRITE && ((regs_hit_tap_chans
+      && ((regs_tap_chans_new[BEA_CHANS_W-1:0] == {BEA_CHANS_W{1'b0}})
+      || (regs_tap_chans_new[BEA_CHANS_W-1:0] > REGS_CHANS_MAX)))
+      || (regs_hit_band && (regs_mem_reg == BEA_R_BAND)
+      && ((regs_band_new[BEA_F_W_NSET_LSB+:BEA_DEB_W] == REGS_DEB_ZERO)
+      || (regs_band_new[BEA_F_W_NCLR_LSB+:BEA_DEB_W] == REGS_DEB_ZERO)
+      || (regs_band_new[BEA_F_A_NSET_LSB+:BEA_DEB_W] == REGS_DEB_ZERO)
+      || (regs_band_new[BEA_F_A_NCLR_LSB+:BEA_DEB_W] == REGS_DEB_ZERO))));
+  assign regs_err = regs_err_unmapped || regs_err_read_only || regs_err_locked || regs_err_range;
+
+  // A write acts at the edge that ends its access phase, and only without an error.
+  assign regs_wr = regs_access && PWRITE && !regs_err;
+  assign regs_rd_setup = regs_setup && !PWRITE && !regs_err;
+
+  // ---------------------------------------------------------------- read words
+  assign regs_ctrl_w = ({{REGS_DW - BEA_NCH{1'b0}}, regs_en} << BEA_F_EN_LSB)
+      | ({{REGS_DW - BEA_NCH{1'b0}}, regs_src} << BEA_F_SRC_LSB)
+      | ({{REGS_DW - 1{1'b0}}, regs_tap_en} << BEA_F_TAP_EN);
+  assign regs_tap_base_w = {regs_tap_base, {BEA_SLOT_LSB{1'b0}}};
+  assign regs_tap_stride_w = {regs_tap_stride, {BEA_SLOT_LSB{1'b0}}};
+  assign regs_tap_chans_w = {{REGS_DW - BEA_CHANS_W{1'b0}}, regs_tap_chans};
+  assign regs_status_w = {{REGS_DW - BEA_ST_W{1'b0}}, regs_status_q};
+  assign regs_irq_en_w = {{REGS_DW - BEA_ST_W{1'b0}}, regs_irq_en_q};
+  assign regs_live_w = ({{REGS_DW - BEA_NCH{1'b0}}, lvl_pin_warn_q} << BEA_F_LIVE_WARN_LSB)
+      | ({{REGS_DW - BEA_NCH{1'b0}}, lvl_pin_alarm_q} << BEA_F_LIVE_ALARM_LSB);
+  assign regs_tap_cnt_w = ({{REGS_DW - BEA_F_CNT_OUTSIDE_W{1'b0}}, regs_outside_cnt_q}
+      << BEA_F_CNT_OUTSIDE_LSB)
+      | ({{REGS_DW - BEA_F_CNT_OVERLAP_W{1'b0}}, regs_overlap_cnt_q} << BEA_F_CNT_OVERLAP_LSB)
+      | ({{REGS_DW - BEA_F_CNT_STRAY_W{1'b0}}, regs_stray_cnt_q} << BEA_F_CNT_STRAY_LSB);
+  assign regs_hi_w = {{REGS_DW - BEA_HI_W{1'b0}}, regs_hi_q};
+  assign regs_cnt_w = ({{REGS_DW - BEA_CNT_W{1'b0}},
+      regs_frames_q[regs_perch_idx*BEA_CNT_W+:BEA_CNT_W]} << BEA_F_CNT_FRAMES_LSB)
+      | ({{REGS_DW - BEA_CNT_W{1'b0}}, regs_bad_q[regs_perch_idx*BEA_CNT_W+:BEA_CNT_W]}
+         << BEA_F_CNT_BAD_LSB);
+  assign regs_levels_w = ({{REGS_DW - BEA_NBAND{1'b0}},
+      lvl_warn_q[regs_perch_idx*BEA_NBAND+:BEA_NBAND]} << BEA_F_LIVE_WARN_LSB)
+      | ({{REGS_DW - BEA_NBAND{1'b0}}, lvl_alarm_q[regs_perch_idx*BEA_NBAND+:BEA_NBAND]}
+         << BEA_F_LIVE_ALARM_LSB);
+
+  // ENERGY, AVG and MAX read 0 until PRIMED, MAX also while its clear is pending.
+  assign regs_value = (avg_primed_q[regs_mem_chan] && !((regs_mem_reg == BEA_R_MAX)
+      && avg_clr_q[{regs_mem_chan, regs_mem_band}])) ? mem_apb_rd_data : {BEA_E_W{1'b0}};
+  assign regs_band_w = regs_band_value ? regs_value[REGS_DW-1:0] : mem_apb_rd_data[REGS_DW-1:0];
+
+  // MAXCLR reads 0.
+  assign regs_rd_word = (regs_hit_id ? BEA_ID_VALUE : REGS_ZERO)
+      | (regs_hit_ctrl ? regs_ctrl_w : REGS_ZERO)
+      | (regs_hit_tap_base ? regs_tap_base_w : REGS_ZERO)
+      | (regs_hit_tap_stride ? regs_tap_stride_w : REGS_ZERO)
+      | (regs_hit_tap_chans ? regs_tap_chans_w : REGS_ZERO)
+      | (regs_hit_status ? regs_status_w : REGS_ZERO)
+      | (regs_hit_irq_en ? regs_irq_en_w : REGS_ZERO)
+      | (regs_hit_live ? regs_live_w : REGS_ZERO)
+      | (regs_hit_tap_cnt ? regs_tap_cnt_w : REGS_ZERO)
+      | (regs_hit_hi ? regs_hi_w : REGS_ZERO)
+      | (regs_hit_cnt ? regs_cnt_w : REGS_ZERO)
+      | (regs_hit_levels ? regs_levels_w : REGS_ZERO)
+      | (regs_hit_band ? regs_band_w : REGS_ZERO);
+
+  // ---------------------------------------------------------------- write data
+  assign regs_ctrl_new = (regs_ctrl_w & ~regs_wmask) | (PWDATA & regs_wmask);
+  assign regs_tap_base_new = (regs_tap_base_w & ~regs_wmask) | (PWDATA & regs_wmask);
+  assign regs_tap_stride_new = (regs_tap_stride_w & ~regs_wmask) | (PWDATA & regs_wmask);
+  assign regs_irq_en_new = (regs_irq_en_w & ~regs_wmask) | (PWDATA & regs_wmask);
+  assign regs_w1c = PWDATA & regs_wmask;
+
+  assign regs_mem_wr_en = regs_wr && regs_hit_band;
+  assign regs_mem_wr_data = regs_band_new;
+  assign regs_maxclr_wr = regs_wr && regs_hit_maxclr;
+  assign regs_maxclr_chan = regs_perch_idx;
+  assign regs_maxclr_mask = regs_w1c[BEA_NBAND-1:0];
+
+  // ---------------------------------------------------------------- APB response
+  // PRDATA and PSLVERR are loaded at the end of the setup phase and cleared at the end of the
+  // access phase; writes and errors return zero data. A read of ENERGY, AVG or MAX loads HI.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_prdata_q  <= REGS_ZERO;
+      regs_pslverr_q <= 1'b0;
+      regs_hi_q      <= {BEA_HI_W{1'b0}};
+    end else begin
+      regs_prdata_q  <= regs_rd_setup ? regs_rd_word : REGS_ZERO;
+      regs_pslverr_q <= regs_setup && regs_err;
+      if (regs_rd_setup && regs_hit_band && regs_band_value) begin
+        regs_hi_q <= regs_value[BEA_E_W-1:REGS_DW];
+      end
+    end
+  end
+
+  assign PRDATA  = regs_prdata_q;
+  assign PSLVERR = regs_pslverr_q;
+  assign PREADY  = 1'b1;
+
+  // ---------------------------------------------------------------- settings
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_en         <= BEA_R_CTRL_RST[BEA_F_EN_LSB+:BEA_NCH];
+      regs_src        <= BEA_R_CTRL_RST[BEA_F_SRC_LSB+:BEA_NCH];
+      regs_tap_en     <= BEA_R_CTRL_RST[BEA_F_TAP_EN];
+      regs_tap_base   <= {BEA_SLOT_W{1'b0}};
+      regs_tap_stride <= {BEA_SLOT_W{1'b0}};
+      regs_tap_chans  <= BEA_R_TAP_CHANS_RST[BEA_CHANS_W-1:0];
+      regs_irq_en_q   <= {BEA_ST_W{1'b0}};
+    end else begin
+      if (regs_wr && regs_hit_ctrl) begin
+        regs_en     <= regs_ctrl_new[BEA_F_EN_LSB+:BEA_NCH];
+        regs_src    <= regs_ctrl_new[BEA_F_SRC_LSB+:BEA_NCH];
+        regs_tap_en <= regs_ctrl_new[BEA_F_TAP_EN];
+      end
+      if (regs_wr && regs_hit_tap_base) begin
+        regs_tap_base <= regs_tap_base_new[REGS_DW-1:BEA_SLOT_LSB];
+      end
+      if (regs_wr && regs_hit_tap_stride) begin
+        regs_tap_stride <= regs_tap_stride_new[REGS_DW-1:BEA_SLOT_LSB];
+      end
+      if (regs_wr && regs_hit_tap_chans) begin
+        regs_tap_chans <= regs_tap_chans_new[BEA_CHANS_W-1:0];
+      end
+      if (regs_wr && regs_hit_irq_en) begin
+        regs_irq_en_q <= regs_irq_en_new[BEA_ST_W-1:0];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------- status, counters, interrupt
+  genvar ch;
+  generate
+    for (ch = 0; ch < BEA_NCH; ch = ch + 1) begin : g_ch
+      wire regs_dec_ch;
+      wire regs_cnt_clr;
+      assign regs_dec_ch = lvl_dec_valid_q && (lvl_dec_chan_q == ch);
+      assign regs_bad_set[ch] = regs_dec_ch && lvl_dec_bad_q;
+      assign regs_cnt_clr = regs_wr && regs_hit_cnt && (regs_perch_idx == ch);
+      // A count at the edge of the clearing write counts after the clear.
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          regs_frames_q[ch*BEA_CNT_W+:BEA_CNT_W] <= {BEA_CNT_W{1'b0}};
+          regs_bad_q[ch*BEA_CNT_W+:BEA_CNT_W] <= {BEA_CNT_W{1'b0}};
+        end else begin
+          if (regs_dec_ch && !lvl_dec_bad_q) begin
+            regs_frames_q[ch*BEA_CNT_W+:BEA_CNT_W] <= regs_cnt_clr ? {{BEA_CNT_W - 1{1'b0}}, 1'b1}
+                : regs_frames_q[ch*BEA_CNT_W+:BEA_CNT_W] + 1'b1;
+          end else if (regs_cnt_clr) begin
+            regs_frames_q[ch*BEA_CNT_W+:BEA_CNT_W] <= {BEA_CNT_W{1'b0}};
+          end
+          if (regs_bad_set[ch]) begin
+            if (regs_cnt_clr) begin
+              regs_bad_q[ch*BEA_CNT_W+:BEA_CNT_W] <= {{BEA_CNT_W - 1{1'b0}}, 1'b1};
+            end else if (regs_bad_q[ch*BEA_CNT_W+:BEA_CNT_W] != REGS_CNT_MAX) begin
+              regs_bad_q[ch*BEA_CNT_W+:BEA_CNT_W] <= regs_bad_q[ch*BEA_CNT_W+:BEA_CNT_W] + 1'b1;
+            end
+          end else if (regs_cnt_clr) begin
+            regs_bad_q[ch*BEA_CNT_W+:BEA_CNT_W] <= {BEA_CNT_W{1'b0}};
+          end
+        end
+      end
+    end
+  endgenerate
+
+  assign regs_status_set = ({{BEA_ST_W - BEA_NCH{1'b0}}, lvl_pin_warn_q & ~regs_warn_prev_q}
+      << BEA_F_ST_WARN_LSB)
+      | ({{BEA_ST_W - BEA_NCH{1'b0}}, lvl_pin_alarm_q & ~regs_alarm_prev_q} << BEA_F_ST_ALARM_LSB)
+      | ({{BEA_ST_W - BEA_NCH{1'b0}}, regs_bad_set} << BEA_F_ST_BAD_LSB)
+      | ({{BEA_ST_W - 1{1'b0}}, in_seq_err_q} << BEA_F_ST_SEQ)
+      | ({{BEA_ST_W - 1{1'b0}}, tap_outside_q} << BEA_F_ST_OUTSIDE)
+      | ({{BEA_ST_W - 1{1'b0}}, tap_overlap_q} << BEA_F_ST_OVERLAP)
+      | ({{BEA_ST_W - 1{1'b0}}, tap_stray_q} << BEA_F_ST_STRAY);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_status_q      <= {BEA_ST_W{1'b0}};
+      regs_warn_prev_q   <= {BEA_NCH{1'b0}};
+      regs_alarm_prev_q  <= {BEA_NCH{1'b0}};
+      regs_outside_cnt_q <= {BEA_F_CNT_OUTSIDE_W{1'b0}};
+      regs_overlap_cnt_q <= {BEA_F_CNT_OVERLAP_W{1'b0}};
+      regs_stray_cnt_q   <= {BEA_F_CNT_STRAY_W{1'b0}};
+      regs_irq_q         <= 1'b0;
+    end else begin
+      // A status bit that sets in the edge of its clearing write stays set.
+      regs_status_q <= (regs_status_q & ~((regs_wr && regs_hit_status)
+          ? regs_w1c[BEA_ST_W-1:0] : {BEA_ST_W{1'b0}})) | regs_status_set;
+      regs_warn_prev_q <= lvl_pin_warn_q;
+      regs_alarm_prev_q <= lvl_pin_alarm_q;
+      if (regs_wr && regs_hit_tap_cnt) begin
+        regs_outside_cnt_q <= {{BEA_F_CNT_OUTSIDE_W - 1{1'b0}}, tap_outside_q};
+        regs_overlap_cnt_q <= {{BEA_F_CNT_OVERLAP_W - 1{1'b0}}, tap_overlap_q};
+        regs_stray_cnt_q   <= {{BEA_F_CNT_STRAY_W - 1{1'b0}}, tap_stray_q};
+      end else begin
+        if (tap_outside_q && (regs_outside_cnt_q != REGS_CNT_MAX)) begin
+          regs_outside_cnt_q <= regs_outside_cnt_q + 1'b1;
+        end
+        if (tap_overlap_q && (regs_overlap_cnt_q != REGS_CNT8_MAX)) begin
+          regs_overlap_cnt_q <= regs_overlap_cnt_q + 1'b1;
+        end
+        if (tap_stray_q && (regs_stray_cnt_q != REGS_CNT8_MAX)) begin
+          regs_stray_cnt_q <= regs_stray_cnt_q + 1'b1;
+        end
+      end
+      regs_irq_q <= |(regs_status_q & regs_irq_en_q);
+    end
+  end
+
+endmodule
