@@ -195,7 +195,8 @@ before the burst's first W beat.
 Bursts. A burst *opens* in the first cycle of its AWVALID (a flop remembers an AWVALID held
 without AWREADY, so a held AW opens once). The tap counts bursts opened and not yet answered
 (``tap_out_cnt_q``, 0..3, saturating). A B handshake answers the oldest one; a B with none
-outstanding is *stray*: ignored, counted in TAP_CNT.STRAY and STATUS.STRAY.
+outstanding is *stray*: ignored, counted in TAP_CNT.STRAY and STATUS.STRAY. "Outstanding" is
+counted before the cycle: a burst that opens in the cycle of a B is not answered by that B.
 
 Tracking. A burst that opens while none is outstanding (a B in that same cycle does not count
 as answered yet) is *tracked*: its address is decoded and it takes the next W beats. A burst
@@ -360,9 +361,10 @@ comes after the last beat by the slave's latency.
 Both sources share the decision pipeline. A stream spectrum with end edge h and a tap
 spectrum with end edge b reach it at the same edge only if h = b + 1, the cycle in which
 ``bea_in_ready`` is 0 (4.3); so the pipeline takes one spectrum per cycle at most and never
-waits. Spectra of one channel are at least 17 cycles apart (16 beats and B; 32 bins), and a
-channel's source can only change through an EN = 0 cycle (a spectrum spanning it is dropped),
-so a row is never read while its previous update is still in the pipeline.
+waits. Processed spectra of one channel end at least 17 cycles apart (16 beats and B; 32
+bins), also across a change of CTRL.SRC, since a spectrum is processed only if SRC selected its
+source over its whole span; bad spectra read and write no row. So a row is never read while its
+previous update is still in the pipeline (read at R + 1, written at R + 2).
 
 8. Interrupt and status
 =======================
@@ -642,8 +644,8 @@ edge for columns with mask 1; ``ram_rd_row`` -> ``ram_rd_data`` (COLS*WIDTH) and
 10.8 ``bea_regs``
 -----------------
 
-Inputs: the APB pins, ``mem_apb_rd_data[36]``, ``mem_band_cfg[2048]`` (BAND reads),
-``avg_primed_q[8]``, ``avg_clr_q[64]``, ``lvl_warn_q[64]``, ``lvl_alarm_q[64]``,
+Inputs: the APB pins, ``mem_apb_rd_data[36]`` (BAND, thresholds and values, and the old word
+of a write with partial strobes), ``avg_primed_q[8]``, ``avg_clr_q[64]``, ``lvl_warn_q[64]``, ``lvl_alarm_q[64]``,
 ``lvl_pin_warn_q[8]``, ``lvl_pin_alarm_q[8]``, ``lvl_dec_valid_q``, ``lvl_dec_chan_q[3]``,
 ``lvl_dec_bad_q``, ``in_seq_err_q``, ``tap_outside_q``, ``tap_overlap_q``, ``tap_stray_q``.
 Outputs: PRDATA, PREADY, PSLVERR, ``regs_irq_q`` (pin ``bea_irq``), the ``regs_mem_*`` ports of
