@@ -41,7 +41,30 @@ module bea_ram #(
     end
   end
 
-  assign ram_rd_data  = ram_words_q[ram_rd_row*RAM_ROW_BITS+:RAM_ROW_BITS];
-  assign ram_rd2_data = ram_words_q[ram_rd2_row*RAM_ROW_BITS+ram_rd2_col*WIDTH+:WIDTH];
+  // Reads are AND-OR selects of whole rows and words: a row of 8 x 36 bits is no power of two,
+  // so an indexed part-select would build a full shifter over the array.
+  reg     [RAM_ROW_BITS-1:0] ram_rd_sel;
+  reg     [RAM_ROW_BITS-1:0] ram_rd2_row_sel;
+  reg     [       WIDTH-1:0] ram_rd2_sel;
+  integer                    sel_row;
+  integer                    sel_col;
+  always @(*) begin
+    ram_rd_sel = {RAM_ROW_BITS{1'b0}};
+    ram_rd2_row_sel = {RAM_ROW_BITS{1'b0}};
+    for (sel_row = 0; sel_row < ROWS; sel_row = sel_row + 1) begin
+      ram_rd_sel = ram_rd_sel | ({RAM_ROW_BITS{ram_rd_row == sel_row[ROW_AW-1:0]}}
+          & ram_words_q[sel_row*RAM_ROW_BITS+:RAM_ROW_BITS]);
+      ram_rd2_row_sel = ram_rd2_row_sel | ({RAM_ROW_BITS{ram_rd2_row == sel_row[ROW_AW-1:0]}}
+          & ram_words_q[sel_row*RAM_ROW_BITS+:RAM_ROW_BITS]);
+    end
+    ram_rd2_sel = {WIDTH{1'b0}};
+    for (sel_col = 0; sel_col < COLS; sel_col = sel_col + 1) begin
+      ram_rd2_sel = ram_rd2_sel | ({WIDTH{ram_rd2_col == sel_col[COL_AW-1:0]}}
+          & ram_rd2_row_sel[sel_col*WIDTH+:WIDTH]);
+    end
+  end
+
+  assign ram_rd_data  = ram_rd_sel;
+  assign ram_rd2_data = ram_rd2_sel;
 
 endmodule
