@@ -4,11 +4,12 @@
 module bea_avg (
     input  wire          clk,
     input  wire          rst_n,
-    // merged frame result
+    // merged frame result (zero when not valid)
     input  wire          top_frm_valid,
     input  wire [   2:0] top_frm_chan,
     input  wire          top_frm_bad,
     input  wire [ 287:0] top_frm_energy,
+    input  wire [  63:0] top_frm_row,
     // settings and commands
     input  wire [   7:0] regs_en,
     input  wire          regs_maxclr_wr,
@@ -18,13 +19,11 @@ module bea_avg (
     // only AVG_A is used here; the other BAND fields are for bea_energy and bea_level
     input  wire [2047:0] mem_band_cfg,
     // verilator lint_on UNUSEDSIGNAL
-    // rows of the frame's channel
+    // rows of the frame's channel, read with top_frm_row
     input  wire [ 287:0] mem_avg_row,
     input  wire [ 287:0] mem_max_row,
-    output wire [   2:0] avg_rd_chan,
     // row writes at the update edge
-    output wire          avg_wr_en,
-    output wire [   2:0] avg_wr_chan,
+    output reg  [  63:0] avg_wr_sel_q,
     output wire [ 287:0] avg_wr_e,
     output wire [ 287:0] avg_wr_avg,
     output wire [ 287:0] avg_wr_max,
@@ -35,7 +34,8 @@ module bea_avg (
     output reg           avg_out_valid_q,
     output reg  [   2:0] avg_out_chan_q,
     output reg           avg_out_bad_q,
-    output reg  [ 287:0] avg_out_avg_q
+    output reg  [ 287:0] avg_out_avg_q,
+    output reg  [ 127:0] avg_out_sel_q
 );
   // verilator lint_off UNUSEDPARAM
   // shared definitions: each unit uses only a subset
@@ -43,30 +43,46 @@ module bea_avg (
   // verilator lint_on UNUSEDPARAM
 
   localparam integer AVG_NB = BEA_NBAND;
+  localparam integer AVG_ROWS = BEA_NRAM_ROWS;
   localparam integer AVG_ROW_W = AVG_NB * BEA_E_W;
+  localparam integer AVG_THR_COLS = 2 * BEA_NBAND;
 
   // ---------------------------------------------------------------- a1 registers
-  reg                           avg_valid_a1_q;
-  reg  [          BEA_CH_W-1:0] avg_chan_a1_q;
-  reg                           avg_bad_a1_q;
-  reg                           avg_primed_a1_q;
-  reg  [         AVG_ROW_W-1:0] avg_e_a1_q;
-  reg  [         AVG_ROW_W-1:0] avg_old_a1_q;
-  reg  [         AVG_ROW_W-1:0] avg_max_a1_q;  // new max-hold
-  reg  [ AVG_NB*BEA_DIFF_W-1:0] avg_diff_a1_q;
-  reg  [AVG_NB*BEA_AVG_A_W-1:0] avg_shift_a1_q;
-  reg  [            AVG_NB-1:0] avg_clr_a1_q;  // clears taken by this spectrum
+  reg                              avg_valid_a1_q;
+  reg     [          BEA_CH_W-1:0] avg_chan_a1_q;
+  reg                              avg_bad_a1_q;
+  reg                              avg_primed_a1_q;
+  reg     [         AVG_ROW_W-1:0] avg_e_a1_q;
+  reg     [         AVG_ROW_W-1:0] avg_old_a1_q;
+  reg     [         AVG_ROW_W-1:0] avg_max_a1_q;  // new max-hold
+  reg     [ AVG_NB*BEA_DIFF_W-1:0] avg_diff_a1_q;
+  reg     [AVG_NB*BEA_AVG_A_W-1:0] avg_shift_a1_q;
+  reg     [            AVG_NB-1:0] avg_clr_a1_q;  // clears taken by this spectrum
 
-  wire                          avg_primed_now;
-  wire [            AVG_NB-1:0] avg_clr_now;
-  wire [         AVG_ROW_W-1:0] avg_max_new;
-  wire [ AVG_NB*BEA_DIFF_W-1:0] avg_diff;
-  wire [AVG_NB*BEA_AVG_A_W-1:0] avg_shift;
-  wire [         AVG_ROW_W-1:0] avg_new;
+  reg                              avg_primed_now;
+  reg     [            AVG_NB-1:0] avg_clr_now;
+  reg     [AVG_NB*BEA_AVG_A_W-1:0] avg_shift;
+  wire    [         AVG_ROW_W-1:0] avg_max_new;
+  wire    [ AVG_NB*BEA_DIFF_W-1:0] avg_diff;
+  wire    [         AVG_ROW_W-1:0] avg_new;
 
-  assign avg_rd_chan = top_frm_chan;
-  assign avg_primed_now = avg_primed_q[top_frm_chan];
-  assign avg_clr_now = avg_clr_q[top_frm_chan*AVG_NB+:AVG_NB];
+  // Channel state and AVG_A through the one-hot row selects (row r of band b at r*8 + b).
+  integer                          row;
+  integer                          col;
+  always @(*) begin
+    avg_primed_now = 1'b0;
+    avg_clr_now = {AVG_NB{1'b0}};
+    avg_shift = {AVG_NB * BEA_AVG_A_W{1'b0}};
+    for (row = 0; row < AVG_ROWS; row = row + 1) begin
+      avg_primed_now = avg_primed_now || (top_frm_row[row*AVG_NB] && avg_primed_q[row]);
+      avg_clr_now = avg_clr_now | (top_frm_row[row*AVG_NB+:AVG_NB] & avg_clr_q[row*AVG_NB+:AVG_NB]);
+      for (col = 0; col < AVG_NB; col = col + 1) begin
+        avg_shift[col*BEA_AVG_A_W+:BEA_AVG_A_W] = avg_shift[col*BEA_AVG_A_W+:BEA_AVG_A_W]
+            | ({BEA_AVG_A_W{top_frm_row[row*AVG_NB+col]}}
+            & mem_band_cfg[(row*AVG_NB+col)*BEA_CFG_W+BEA_F_AVG_A_LSB+:BEA_AVG_A_W]);
+      end
+    end
+  end
 
   genvar band;
   generate
@@ -82,8 +98,6 @@ module bea_avg (
       assign avg_max_new[band*BEA_E_W+:BEA_E_W] =
           (avg_primed_now && !avg_clr_now[band] && (avg_max_old >= avg_e)) ? avg_max_old : avg_e;
       assign avg_diff[band*BEA_DIFF_W+:BEA_DIFF_W] = {1'b0, avg_e} - {1'b0, avg_old};
-      assign avg_shift[band*BEA_AVG_A_W+:BEA_AVG_A_W] =
-          mem_band_cfg[(top_frm_chan*AVG_NB+band)*BEA_CFG_W+BEA_F_AVG_A_LSB+:BEA_AVG_A_W];
 
       // a2: E_avg + ((E - E_avg) >>> A), exact; the sum stays within [0, 2^35].
       wire signed [BEA_DIFF_W-1:0] avg_step;
@@ -112,6 +126,7 @@ module bea_avg (
       avg_diff_a1_q   <= {AVG_NB * BEA_DIFF_W{1'b0}};
       avg_shift_a1_q  <= {AVG_NB * BEA_AVG_A_W{1'b0}};
       avg_clr_a1_q    <= {AVG_NB{1'b0}};
+      avg_wr_sel_q    <= {AVG_ROWS * AVG_NB{1'b0}};
     end else begin
       avg_valid_a1_q  <= top_frm_valid;
       avg_chan_a1_q   <= top_frm_chan;
@@ -123,15 +138,31 @@ module bea_avg (
       avg_diff_a1_q   <= avg_diff;
       avg_shift_a1_q  <= avg_shift;
       avg_clr_a1_q    <= avg_clr_now;
+      // Bad spectra write no row.
+      avg_wr_sel_q    <= top_frm_bad ? {AVG_ROWS * AVG_NB{1'b0}} : top_frm_row;
     end
   end
 
   // ---------------------------------------------------------------- a2: update edge
-  assign avg_wr_en   = avg_valid_a1_q && !avg_bad_a1_q;
-  assign avg_wr_chan = avg_chan_a1_q;
-  assign avg_wr_e    = avg_e_a1_q;
-  assign avg_wr_avg  = avg_new;
-  assign avg_wr_max  = avg_max_a1_q;
+  assign avg_wr_e   = avg_e_a1_q;
+  assign avg_wr_avg = avg_new;
+  assign avg_wr_max = avg_max_a1_q;
+
+  // Threshold row selects of bea_level's l1 stage: row r, column j (SET and CLR of band j/2) at
+  // r*16 + j, each copy driving the 32 bits of one threshold of both threshold arrays.
+  genvar ch;
+  generate
+    for (ch = 0; ch < AVG_ROWS; ch = ch + 1) begin : g_sel
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          avg_out_sel_q[ch*AVG_THR_COLS+:AVG_THR_COLS] <= {AVG_THR_COLS{1'b0}};
+        end else begin
+          avg_out_sel_q[ch*AVG_THR_COLS+:AVG_THR_COLS] <=
+              {AVG_THR_COLS{avg_valid_a1_q && (avg_chan_a1_q == ch)}};
+        end
+      end
+    end
+  endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -149,19 +180,16 @@ module bea_avg (
 
   // PRIMED clears at every edge ending a cycle with EN = 0 (section 5.4), over an update. A
   // clear written at the update edge itself stays pending for the next spectrum.
-  genvar ch;
   generate
     for (ch = 0; ch < BEA_NCH; ch = ch + 1) begin : g_ch
-      wire avg_upd_ch;
-      assign avg_upd_ch = avg_wr_en && (avg_wr_chan == ch);
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           avg_primed_q[ch] <= 1'b0;
           avg_clr_q[ch*AVG_NB+:AVG_NB] <= {AVG_NB{1'b0}};
         end else begin
-          avg_primed_q[ch] <= regs_en[ch] && (avg_primed_q[ch] || avg_upd_ch);
+          avg_primed_q[ch] <= regs_en[ch] && (avg_primed_q[ch] || avg_wr_sel_q[ch*AVG_NB]);
           avg_clr_q[ch*AVG_NB+:AVG_NB] <= (avg_clr_q[ch*AVG_NB+:AVG_NB]
-              & ~(avg_upd_ch ? avg_clr_a1_q : {AVG_NB{1'b0}}))
+              & ~(avg_wr_sel_q[ch*AVG_NB+:AVG_NB] & avg_clr_a1_q))
               | ((regs_maxclr_wr && (regs_maxclr_chan == ch)) ? regs_maxclr_mask : {AVG_NB{1'b0}});
         end
       end

@@ -18,12 +18,12 @@ module bea_energy (
     // the other BAND fields are for bea_avg and bea_level
     input  wire [2047:0] mem_band_cfg,
     // verilator lint_on UNUSEDSIGNAL
-    // frame result
+    // frame result of a processed spectrum, zero otherwise (the top ORs the two sources)
     output reg           en_res_valid_q,
     output reg  [   2:0] en_res_chan_q,
     output reg           en_res_bad_q,
-    output reg           en_res_ok_q,
-    output reg  [ 287:0] en_res_energy_q
+    output reg  [ 287:0] en_res_energy_q,
+    output reg  [  63:0] en_res_row_q
 );
   // verilator lint_off UNUSEDPARAM
   // shared definitions: each unit uses only a subset
@@ -58,10 +58,12 @@ module bea_energy (
   // e5: band sums
   reg  [       EN_NB*BEA_E_W-1:0] en_acc_q;
   // close, channel, bad and ok ride along e1 .. e4
-  reg  [                     4:1] en_close_q;
+  reg  [                     3:1] en_close_q;
+  reg  [               EN_NB-1:0] en_close_e4_q;  // one copy per band: each drives 72 flops
   reg  [          4*BEA_CH_W-1:0] en_chan_q;
   reg  [                     4:1] en_bad_q;
-  reg  [                     4:1] en_ok_q;
+  reg  [                     3:1] en_ok_q;
+  reg                             en_use_e4_q;  // close of a processed spectrum
 
   wire [           BEA_MAG_W-1:0] en_mag0;
   wire [           BEA_MAG_W-1:0] en_mag1;
@@ -110,71 +112,100 @@ module bea_energy (
   // ---------------------------------------------------------------- e1 .. e4
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      en_mag0_e1_q <= {BEA_MAG_W{1'b0}};
-      en_mag1_e1_q <= {BEA_MAG_W{1'b0}};
-      en_in0_e1_q  <= {EN_NB{1'b0}};
-      en_in1_e1_q  <= {EN_NB{1'b0}};
-      en_hh0_e2_q  <= {EN_PP_W{1'b0}};
-      en_hl0_e2_q  <= {EN_PP_W{1'b0}};
-      en_ll0_e2_q  <= {EN_PP_W{1'b0}};
-      en_hh1_e2_q  <= {EN_PP_W{1'b0}};
-      en_hl1_e2_q  <= {EN_PP_W{1'b0}};
-      en_ll1_e2_q  <= {EN_PP_W{1'b0}};
-      en_in0_e2_q  <= {EN_NB{1'b0}};
-      en_in1_e2_q  <= {EN_NB{1'b0}};
-      en_sq0_e3_q  <= {BEA_SQ_W{1'b0}};
-      en_sq1_e3_q  <= {BEA_SQ_W{1'b0}};
-      en_in0_e3_q  <= {EN_NB{1'b0}};
-      en_in1_e3_q  <= {EN_NB{1'b0}};
-      en_part_e4_q <= {EN_NB * BEA_PAIR_SUM_W{1'b0}};
-      en_close_q   <= 4'd0;
-      en_chan_q    <= {4 * BEA_CH_W{1'b0}};
-      en_bad_q     <= 4'd0;
-      en_ok_q      <= 4'd0;
+      en_mag0_e1_q  <= {BEA_MAG_W{1'b0}};
+      en_mag1_e1_q  <= {BEA_MAG_W{1'b0}};
+      en_in0_e1_q   <= {EN_NB{1'b0}};
+      en_in1_e1_q   <= {EN_NB{1'b0}};
+      en_hh0_e2_q   <= {EN_PP_W{1'b0}};
+      en_hl0_e2_q   <= {EN_PP_W{1'b0}};
+      en_ll0_e2_q   <= {EN_PP_W{1'b0}};
+      en_hh1_e2_q   <= {EN_PP_W{1'b0}};
+      en_hl1_e2_q   <= {EN_PP_W{1'b0}};
+      en_ll1_e2_q   <= {EN_PP_W{1'b0}};
+      en_in0_e2_q   <= {EN_NB{1'b0}};
+      en_in1_e2_q   <= {EN_NB{1'b0}};
+      en_sq0_e3_q   <= {BEA_SQ_W{1'b0}};
+      en_sq1_e3_q   <= {BEA_SQ_W{1'b0}};
+      en_in0_e3_q   <= {EN_NB{1'b0}};
+      en_in1_e3_q   <= {EN_NB{1'b0}};
+      en_part_e4_q  <= {EN_NB * BEA_PAIR_SUM_W{1'b0}};
+      en_close_q    <= 3'd0;
+      en_close_e4_q <= {EN_NB{1'b0}};
+      en_use_e4_q   <= 1'b0;
+      en_chan_q     <= {4 * BEA_CH_W{1'b0}};
+      en_bad_q      <= 4'd0;
+      en_ok_q       <= 3'd0;
     end else begin
-      en_mag0_e1_q <= en_mag0;
-      en_mag1_e1_q <= en_mag1;
-      en_in0_e1_q  <= en_in0;
-      en_in1_e1_q  <= en_in1;
-      en_hh0_e2_q  <= {8'd0, en_mag0_e1_q[15:8]} * {8'd0, en_mag0_e1_q[15:8]};
-      en_hl0_e2_q  <= {8'd0, en_mag0_e1_q[15:8]} * {8'd0, en_mag0_e1_q[7:0]};
-      en_ll0_e2_q  <= {8'd0, en_mag0_e1_q[7:0]} * {8'd0, en_mag0_e1_q[7:0]};
-      en_hh1_e2_q  <= {8'd0, en_mag1_e1_q[15:8]} * {8'd0, en_mag1_e1_q[15:8]};
-      en_hl1_e2_q  <= {8'd0, en_mag1_e1_q[15:8]} * {8'd0, en_mag1_e1_q[7:0]};
-      en_ll1_e2_q  <= {8'd0, en_mag1_e1_q[7:0]} * {8'd0, en_mag1_e1_q[7:0]};
-      en_in0_e2_q  <= en_in0_e1_q;
-      en_in1_e2_q  <= en_in1_e1_q;
-      en_sq0_e3_q  <= en_sq0;
-      en_sq1_e3_q  <= en_sq1;
-      en_in0_e3_q  <= en_in0_e2_q;
-      en_in1_e3_q  <= en_in1_e2_q;
-      en_part_e4_q <= en_part;
-      en_close_q   <= {en_close_q[3:1], tok_close};
-      en_chan_q    <= {en_chan_q[3*BEA_CH_W-1:0], tok_chan};
-      en_bad_q     <= {en_bad_q[3:1], tok_bad};
-      en_ok_q      <= {en_ok_q[3:1], tok_ok};
+      en_mag0_e1_q  <= en_mag0;
+      en_mag1_e1_q  <= en_mag1;
+      en_in0_e1_q   <= en_in0;
+      en_in1_e1_q   <= en_in1;
+      en_hh0_e2_q   <= {8'd0, en_mag0_e1_q[15:8]} * {8'd0, en_mag0_e1_q[15:8]};
+      en_hl0_e2_q   <= {8'd0, en_mag0_e1_q[15:8]} * {8'd0, en_mag0_e1_q[7:0]};
+      en_ll0_e2_q   <= {8'd0, en_mag0_e1_q[7:0]} * {8'd0, en_mag0_e1_q[7:0]};
+      en_hh1_e2_q   <= {8'd0, en_mag1_e1_q[15:8]} * {8'd0, en_mag1_e1_q[15:8]};
+      en_hl1_e2_q   <= {8'd0, en_mag1_e1_q[15:8]} * {8'd0, en_mag1_e1_q[7:0]};
+      en_ll1_e2_q   <= {8'd0, en_mag1_e1_q[7:0]} * {8'd0, en_mag1_e1_q[7:0]};
+      en_in0_e2_q   <= en_in0_e1_q;
+      en_in1_e2_q   <= en_in1_e1_q;
+      en_sq0_e3_q   <= en_sq0;
+      en_sq1_e3_q   <= en_sq1;
+      en_in0_e3_q   <= en_in0_e2_q;
+      en_in1_e3_q   <= en_in1_e2_q;
+      en_part_e4_q  <= en_part;
+      en_close_q    <= {en_close_q[2:1], tok_close};
+      en_close_e4_q <= {EN_NB{en_close_q[3]}};
+      en_use_e4_q   <= en_close_q[3] && en_ok_q[3];
+      en_chan_q     <= {en_chan_q[3*BEA_CH_W-1:0], tok_chan};
+      en_bad_q      <= {en_bad_q[3:1], tok_bad};
+      en_ok_q       <= {en_ok_q[2:1], tok_ok};
     end
   end
 
   // ---------------------------------------------------------------- e5: band sums
   // The sums restart from zero after a close; a close delivers them with its own pair added.
+  // The result registers hold zero except in the cycle after the close of a processed spectrum.
+  generate
+    for (band = 0; band < EN_NB; band = band + 1) begin : g_acc
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          en_acc_q[band*BEA_E_W+:BEA_E_W] <= {BEA_E_W{1'b0}};
+          en_res_energy_q[band*BEA_E_W+:BEA_E_W] <= {BEA_E_W{1'b0}};
+        end else begin
+          en_acc_q[band*BEA_E_W+:BEA_E_W] <= en_close_e4_q[band] ? {BEA_E_W{1'b0}}
+              : en_sum[band*BEA_E_W+:BEA_E_W];
+          en_res_energy_q[band*BEA_E_W+:BEA_E_W] <= en_use_e4_q ? en_sum[band*BEA_E_W+:BEA_E_W]
+              : {BEA_E_W{1'b0}};
+        end
+      end
+    end
+  endgenerate
+
+  // Row selects of the decision pipeline's reads, one copy per band: row r of band b at
+  // r*8 + b, set for the spectrum's channel.
+  genvar row;
+  generate
+    for (row = 0; row < BEA_NRAM_ROWS; row = row + 1) begin : g_row
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          en_res_row_q[row*EN_NB+:EN_NB] <= {EN_NB{1'b0}};
+        end else begin
+          en_res_row_q[row*EN_NB+:EN_NB] <=
+              {EN_NB{en_use_e4_q && (en_chan_q[3*BEA_CH_W+:BEA_CH_W] == row)}};
+        end
+      end
+    end
+  endgenerate
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      en_acc_q        <= {EN_NB * BEA_E_W{1'b0}};
-      en_res_valid_q  <= 1'b0;
-      en_res_chan_q   <= {BEA_CH_W{1'b0}};
-      en_res_bad_q    <= 1'b0;
-      en_res_ok_q     <= 1'b0;
-      en_res_energy_q <= {EN_NB * BEA_E_W{1'b0}};
+      en_res_valid_q <= 1'b0;
+      en_res_chan_q  <= {BEA_CH_W{1'b0}};
+      en_res_bad_q   <= 1'b0;
     end else begin
-      en_acc_q       <= en_close_q[4] ? {EN_NB * BEA_E_W{1'b0}} : en_sum;
-      en_res_valid_q <= en_close_q[4];
-      if (en_close_q[4]) begin
-        en_res_chan_q   <= en_chan_q[3*BEA_CH_W+:BEA_CH_W];
-        en_res_bad_q    <= en_bad_q[4];
-        en_res_ok_q     <= en_ok_q[4];
-        en_res_energy_q <= en_sum;
-      end
+      en_res_valid_q <= en_use_e4_q;
+      en_res_chan_q  <= en_use_e4_q ? en_chan_q[3*BEA_CH_W+:BEA_CH_W] : {BEA_CH_W{1'b0}};
+      en_res_bad_q   <= en_use_e4_q && en_bad_q[4];
     end
   end
 

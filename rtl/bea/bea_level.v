@@ -20,7 +20,6 @@ module bea_level (
     // verilator lint_on UNUSEDSIGNAL
     input  wire [ 511:0] mem_warn_row,
     input  wire [ 511:0] mem_alarm_row,
-    output wire [   2:0] lvl_rd_chan,
     // levels, pins, decision strobe
     output reg  [  63:0] lvl_warn_q,
     output reg  [  63:0] lvl_alarm_q,
@@ -43,6 +42,7 @@ module bea_level (
   reg                           lvl_valid_l1_q;
   reg  [          BEA_CH_W-1:0] lvl_chan_l1_q;
   reg                           lvl_bad_l1_q;
+  reg  [           BEA_NCH-1:0] lvl_upd_l1_q;  // channel updated by a good spectrum
   reg  [            LVL_NB-1:0] lvl_wset_l1_q;  // V >= 16 WARN_SET
   reg  [            LVL_NB-1:0] lvl_wclr_l1_q;  // V < 16 WARN_CLR
   reg  [            LVL_NB-1:0] lvl_aset_l1_q;  // V >= 16 ALARM_SET
@@ -57,8 +57,6 @@ module bea_level (
   wire [            LVL_NB-1:0] lvl_aclr;
   wire [          LVL_NALL-1:0] lvl_warn_d;
   wire [          LVL_NALL-1:0] lvl_alarm_d;
-
-  assign lvl_rd_chan = avg_out_chan_q;
 
   genvar band;
   generate
@@ -75,6 +73,7 @@ module bea_level (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lvl_valid_l1_q <= 1'b0;
+      lvl_upd_l1_q   <= {BEA_NCH{1'b0}};
       lvl_chan_l1_q  <= {BEA_CH_W{1'b0}};
       lvl_bad_l1_q   <= 1'b0;
       lvl_wset_l1_q  <= {LVL_NB{1'b0}};
@@ -83,6 +82,7 @@ module bea_level (
       lvl_aclr_l1_q  <= {LVL_NB{1'b0}};
     end else begin
       lvl_valid_l1_q <= avg_out_valid_q;
+      lvl_upd_l1_q   <= (avg_out_valid_q && !avg_out_bad_q) ? (8'd1 << avg_out_chan_q) : 8'd0;
       lvl_chan_l1_q  <= avg_out_chan_q;
       lvl_bad_l1_q   <= avg_out_bad_q;
       lvl_wset_l1_q  <= lvl_wset;
@@ -97,7 +97,7 @@ module bea_level (
   generate
     for (ch = 0; ch < BEA_NCH; ch = ch + 1) begin : g_ch
       wire lvl_upd;
-      assign lvl_upd = lvl_valid_l1_q && !lvl_bad_l1_q && (lvl_chan_l1_q == ch);
+      assign lvl_upd = lvl_upd_l1_q[ch];
       for (band = 0; band < LVL_NB; band = band + 1) begin : g_band
         localparam integer LVL_I = ch * LVL_NB + band;
         wire [BEA_CFG_W-1:0] lvl_cfg;

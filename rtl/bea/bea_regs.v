@@ -21,9 +21,8 @@ module bea_regs (
     // storage
     input  wire [35:0] mem_apb_rd_data,
     output wire        regs_mem_wr_en,
-    output wire [ 2:0] regs_mem_chan,
-    output wire [ 2:0] regs_mem_band,
-    output wire [ 2:0] regs_mem_reg,
+    output reg  [63:0] regs_mem_word_q,
+    output reg  [ 2:0] regs_mem_reg_q,
     output wire [31:0] regs_mem_wr_data,
     // status sources
     input  wire [ 7:0] avg_primed_q,
@@ -68,6 +67,15 @@ module bea_regs (
 
   // ---------------------------------------------------------------- state
   reg  [            REGS_DW-1:0] regs_prdata_q;
+  reg                            regs_ready_q;  // second access cycle
+  reg                            regs_wr_go_q;  // a judged write acts at the next edge
+  reg  [         BEA_APB_AW-1:0] regs_addr_q;
+  reg                            regs_write_q;
+  reg  [            REGS_DW-1:0] regs_wdata_q;
+  reg  [                    3:0] regs_strb_q;
+  wire [           BEA_CH_W-1:0] regs_band_chan;
+  wire [         BEA_BAND_W-1:0] regs_band_idx;
+  wire [        BEA_A_REG_W-1:0] regs_band_reg;
   reg                            regs_pslverr_q;
   reg  [           BEA_ST_W-1:0] regs_status_q;
   reg  [           BEA_ST_W-1:0] regs_irq_en_q;
@@ -109,7 +117,7 @@ module bea_regs (
   wire                           regs_err_range;
   wire                           regs_err;
   wire                           regs_wr;
-  wire                           regs_rd_setup;
+  wire                           regs_rd_judged;
   // ---------------------------------------------------------------- words
   wire [            REGS_DW-1:0] regs_ctrl_w;
   wire [            REGS_DW-1:0] regs_tap_base_w;
@@ -138,60 +146,64 @@ module bea_regs (
   wire [           BEA_ST_W-1:0] regs_status_set;
   wire [            BEA_NCH-1:0] regs_bad_set;
 
-  // A transfer is a setup cycle followed by one access cycle (PREADY is always 1).
+  // A transfer is a setup cycle and two access cycles: the first (PREADY 0) decodes the
+  // address registered at the end of setup, the second (PREADY 1) ends the transfer.
   assign regs_setup = PSEL && !PENABLE;
-  assign regs_access = PSEL && PENABLE;
-  assign regs_wmask = {{8{PSTRB[3]}}, {8{PSTRB[2]}}, {8{PSTRB[1]}}, {8{PSTRB[0]}}};
+  assign regs_access = PSEL && PENABLE && !regs_ready_q;
+  assign regs_wmask = {
+    {8{regs_strb_q[3]}}, {8{regs_strb_q[2]}}, {8{regs_strb_q[1]}}, {8{regs_strb_q[0]}}
+  };
 
-  assign regs_aligned = (PADDR[1:0] == 2'b00);
-  assign regs_hit_id = (PADDR == BEA_A_ID);
-  assign regs_hit_ctrl = (PADDR == BEA_A_CTRL);
-  assign regs_hit_tap_base = (PADDR == BEA_A_TAP_BASE);
-  assign regs_hit_tap_stride = (PADDR == BEA_A_TAP_STRIDE);
-  assign regs_hit_tap_chans = (PADDR == BEA_A_TAP_CHANS);
-  assign regs_hit_status = (PADDR == BEA_A_STATUS);
-  assign regs_hit_irq_en = (PADDR == BEA_A_IRQ_EN);
-  assign regs_hit_live = (PADDR == BEA_A_LIVE);
-  assign regs_hit_tap_cnt = (PADDR == BEA_A_TAP_CNT);
-  assign regs_hit_hi = (PADDR == BEA_A_HI);
+  assign regs_aligned = (regs_addr_q[1:0] == 2'b00);
+  assign regs_hit_id = (regs_addr_q == BEA_A_ID);
+  assign regs_hit_ctrl = (regs_addr_q == BEA_A_CTRL);
+  assign regs_hit_tap_base = (regs_addr_q == BEA_A_TAP_BASE);
+  assign regs_hit_tap_stride = (regs_addr_q == BEA_A_TAP_STRIDE);
+  assign regs_hit_tap_chans = (regs_addr_q == BEA_A_TAP_CHANS);
+  assign regs_hit_status = (regs_addr_q == BEA_A_STATUS);
+  assign regs_hit_irq_en = (regs_addr_q == BEA_A_IRQ_EN);
+  assign regs_hit_live = (regs_addr_q == BEA_A_LIVE);
+  assign regs_hit_tap_cnt = (regs_addr_q == BEA_A_TAP_CNT);
+  assign regs_hit_hi = (regs_addr_q == BEA_A_HI);
   // The per-channel groups and band blocks start at multiples of their size, so the channel,
   // band and register numbers are address bits.
-  assign regs_hit_cnt = (PADDR[11:5] == REGS_PERCH_CNT);
-  assign regs_hit_levels = (PADDR[11:5] == REGS_PERCH_LEVELS);
-  assign regs_hit_maxclr = (PADDR[11:5] == REGS_PERCH_MAXCLR);
-  assign regs_hit_band = PADDR[11];
+  assign regs_hit_cnt = (regs_addr_q[11:5] == REGS_PERCH_CNT);
+  assign regs_hit_levels = (regs_addr_q[11:5] == REGS_PERCH_LEVELS);
+  assign regs_hit_maxclr = (regs_addr_q[11:5] == REGS_PERCH_MAXCLR);
+  assign regs_hit_band = regs_addr_q[11];
   assign regs_hit_tap_cfg = regs_hit_tap_base || regs_hit_tap_stride || regs_hit_tap_chans;
   assign regs_mapped = regs_hit_id || regs_hit_ctrl || regs_hit_tap_cfg || regs_hit_status
       || regs_hit_irq_en || regs_hit_live || regs_hit_tap_cnt || regs_hit_hi || regs_hit_cnt
       || regs_hit_levels || regs_hit_maxclr || regs_hit_band;
-  assign regs_perch_idx = PADDR[4:2];
-  assign regs_mem_chan = PADDR[10:8];
-  assign regs_mem_band = PADDR[7:5];
-  assign regs_mem_reg = PADDR[4:2];
-  assign regs_band_value = (regs_mem_reg >= BEA_R_ENERGY);
+  assign regs_perch_idx = regs_addr_q[4:2];
+  assign regs_band_chan = regs_addr_q[10:8];
+  assign regs_band_idx = regs_addr_q[7:5];
+  assign regs_band_reg = regs_addr_q[4:2];
+  assign regs_band_value = (regs_band_reg >= BEA_R_ENERGY);
 
   // Range checks look at the fields as they would be after the write (unstrobed lanes kept).
-  assign regs_tap_chans_new = (regs_tap_chans_w & ~regs_wmask) | (PWDATA & regs_wmask);
-  assign regs_band_new = (mem_apb_rd_data[REGS_DW-1:0] & ~regs_wmask) | (PWDATA & regs_wmask);
+  assign regs_tap_chans_new = (regs_tap_chans_w & ~regs_wmask) | (regs_wdata_q & regs_wmask);
+  assign regs_band_new = (mem_apb_rd_data[REGS_DW-1:0] & ~regs_wmask) | (regs_wdata_q & regs_wmask);
 
   assign regs_err_unmapped = !regs_aligned || !regs_mapped;
-  assign regs_err_read_only = PWRITE && (regs_hit_id || regs_hit_live || regs_hit_hi
+  assign regs_err_read_only = regs_write_q && (regs_hit_id || regs_hit_live || regs_hit_hi
       || regs_hit_levels || (regs_hit_band && regs_band_value));
-  assign regs_err_locked = PWRITE && ((regs_hit_band && !regs_band_value
-      && regs_en[regs_mem_chan]) || (regs_hit_tap_cfg && regs_tap_en));
-  assign regs_err_range = PWRITE && ((regs_hit_tap_chans
+  assign regs_err_locked = regs_write_q && ((regs_hit_band && !regs_band_value
+      && regs_en[regs_band_chan]) || (regs_hit_tap_cfg && regs_tap_en));
+  assign regs_err_range = regs_write_q && ((regs_hit_tap_chans
       && ((regs_tap_chans_new[BEA_CHANS_W-1:0] == {BEA_CHANS_W{1'b0}})
       || (regs_tap_chans_new[BEA_CHANS_W-1:0] > REGS_CHANS_MAX)))
-      || (regs_hit_band && (regs_mem_reg == BEA_R_BAND)
+      || (regs_hit_band && (regs_band_reg == BEA_R_BAND)
       && ((regs_band_new[BEA_F_W_NSET_LSB+:BEA_DEB_W] == REGS_DEB_ZERO)
       || (regs_band_new[BEA_F_W_NCLR_LSB+:BEA_DEB_W] == REGS_DEB_ZERO)
       || (regs_band_new[BEA_F_A_NSET_LSB+:BEA_DEB_W] == REGS_DEB_ZERO)
       || (regs_band_new[BEA_F_A_NCLR_LSB+:BEA_DEB_W] == REGS_DEB_ZERO))));
   assign regs_err = regs_err_unmapped || regs_err_read_only || regs_err_locked || regs_err_range;
 
-  // A write acts at the edge that ends its access phase, and only without an error.
-  assign regs_wr = regs_access && PWRITE && !regs_err;
-  assign regs_rd_setup = regs_setup && !PWRITE && !regs_err;
+  // The first access cycle judges the transfer; a write acts at the edge that ends the access
+  // phase (the second access cycle), and only without an error.
+  assign regs_wr = regs_wr_go_q;
+  assign regs_rd_judged = regs_access && !regs_write_q && !regs_err;
 
   // ---------------------------------------------------------------- read words
   assign regs_ctrl_w = ({{REGS_DW - BEA_NCH{1'b0}}, regs_en} << BEA_F_EN_LSB)
@@ -219,8 +231,8 @@ module bea_regs (
          << BEA_F_LIVE_ALARM_LSB);
 
   // ENERGY, AVG and MAX read 0 until PRIMED, MAX also while its clear is pending.
-  assign regs_value = (avg_primed_q[regs_mem_chan] && !((regs_mem_reg == BEA_R_MAX)
-      && avg_clr_q[{regs_mem_chan, regs_mem_band}])) ? mem_apb_rd_data : {BEA_E_W{1'b0}};
+  assign regs_value = (avg_primed_q[regs_band_chan] && !((regs_band_reg == BEA_R_MAX)
+      && avg_clr_q[{regs_band_chan, regs_band_idx}])) ? mem_apb_rd_data : {BEA_E_W{1'b0}};
   assign regs_band_w = regs_band_value ? regs_value[REGS_DW-1:0] : mem_apb_rd_data[REGS_DW-1:0];
 
   // MAXCLR reads 0.
@@ -239,11 +251,11 @@ module bea_regs (
       | (regs_hit_band ? regs_band_w : REGS_ZERO);
 
   // ---------------------------------------------------------------- write data
-  assign regs_ctrl_new = (regs_ctrl_w & ~regs_wmask) | (PWDATA & regs_wmask);
-  assign regs_tap_base_new = (regs_tap_base_w & ~regs_wmask) | (PWDATA & regs_wmask);
-  assign regs_tap_stride_new = (regs_tap_stride_w & ~regs_wmask) | (PWDATA & regs_wmask);
-  assign regs_irq_en_new = (regs_irq_en_w & ~regs_wmask) | (PWDATA & regs_wmask);
-  assign regs_w1c = PWDATA & regs_wmask;
+  assign regs_ctrl_new = (regs_ctrl_w & ~regs_wmask) | (regs_wdata_q & regs_wmask);
+  assign regs_tap_base_new = (regs_tap_base_w & ~regs_wmask) | (regs_wdata_q & regs_wmask);
+  assign regs_tap_stride_new = (regs_tap_stride_w & ~regs_wmask) | (regs_wdata_q & regs_wmask);
+  assign regs_irq_en_new = (regs_irq_en_w & ~regs_wmask) | (regs_wdata_q & regs_wmask);
+  assign regs_w1c = regs_wdata_q & regs_wmask;
 
   assign regs_mem_wr_en = regs_wr && regs_hit_band;
   assign regs_mem_wr_data = regs_band_new;
@@ -252,17 +264,44 @@ module bea_regs (
   assign regs_maxclr_mask = regs_w1c[BEA_NBAND-1:0];
 
   // ---------------------------------------------------------------- APB response
-  // PRDATA and PSLVERR are loaded at the end of the setup phase and cleared at the end of the
-  // access phase; writes and errors return zero data. A read of ENERGY, AVG or MAX loads HI.
+  // The end of setup registers the address, data and strobes (stable through the access phase)
+  // and the one-hot band word select. PRDATA and PSLVERR are loaded at the end of the first
+  // access cycle and cleared at the end of the second; writes and errors return zero data. A
+  // read of ENERGY, AVG or MAX loads HI.
+  integer word;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_addr_q     <= {BEA_APB_AW{1'b0}};
+      regs_write_q    <= 1'b0;
+      regs_wdata_q    <= REGS_ZERO;
+      regs_strb_q     <= 4'd0;
+      regs_mem_word_q <= {BEA_NBANDS_ALL{1'b0}};
+      regs_mem_reg_q  <= {BEA_A_REG_W{1'b0}};
+    end else if (regs_setup) begin
+      regs_addr_q    <= PADDR;
+      regs_write_q   <= PWRITE;
+      regs_wdata_q   <= PWDATA;
+      regs_strb_q    <= PSTRB;
+      regs_mem_reg_q <= PADDR[BEA_A_REG_W+1:2];
+      for (word = 0; word < BEA_NBANDS_ALL; word = word + 1) begin
+        regs_mem_word_q[word] <= PADDR[BEA_APB_AW-1] && (PADDR[10:5] == word[5:0]);
+      end
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       regs_prdata_q  <= REGS_ZERO;
       regs_pslverr_q <= 1'b0;
+      regs_ready_q   <= 1'b0;
+      regs_wr_go_q   <= 1'b0;
       regs_hi_q      <= {BEA_HI_W{1'b0}};
     end else begin
-      regs_prdata_q  <= regs_rd_setup ? regs_rd_word : REGS_ZERO;
-      regs_pslverr_q <= regs_setup && regs_err;
-      if (regs_rd_setup && regs_hit_band && regs_band_value) begin
+      regs_prdata_q  <= regs_rd_judged ? regs_rd_word : REGS_ZERO;
+      regs_pslverr_q <= regs_access && regs_err;
+      regs_ready_q   <= regs_access;
+      regs_wr_go_q   <= regs_access && regs_write_q && !regs_err;
+      if (regs_rd_judged && regs_hit_band && regs_band_value) begin
         regs_hi_q <= regs_value[BEA_E_W-1:REGS_DW];
       end
     end
@@ -270,7 +309,7 @@ module bea_regs (
 
   assign PRDATA  = regs_prdata_q;
   assign PSLVERR = regs_pslverr_q;
-  assign PREADY  = 1'b1;
+  assign PREADY  = regs_ready_q;
 
   // ---------------------------------------------------------------- settings
   always @(posedge clk or negedge rst_n) begin

@@ -54,92 +54,89 @@ module bea_top (
   // verilator lint_on UNUSEDPARAM
 
   // ---------------------------------------------------------------- wires
-  wire                      rsync_rst_n;
+  wire                        rsync_rst_n;
   // bea_regs
-  wire [       BEA_NCH-1:0] regs_en;
-  wire [       BEA_NCH-1:0] regs_src;
-  wire                      regs_tap_en;
-  wire [    BEA_SLOT_W-1:0] regs_tap_base;
-  wire [    BEA_SLOT_W-1:0] regs_tap_stride;
-  wire [   BEA_CHANS_W-1:0] regs_tap_chans;
-  wire                      regs_mem_wr_en;
-  wire [      BEA_CH_W-1:0] regs_mem_chan;
-  wire [    BEA_BAND_W-1:0] regs_mem_band;
-  wire [   BEA_A_REG_W-1:0] regs_mem_reg;
-  wire [    BEA_APB_DW-1:0] regs_mem_wr_data;
-  wire                      regs_maxclr_wr;
-  wire [      BEA_CH_W-1:0] regs_maxclr_chan;
-  wire [     BEA_NBAND-1:0] regs_maxclr_mask;
-  wire                      regs_irq_q;
+  wire [         BEA_NCH-1:0] regs_en;
+  wire [         BEA_NCH-1:0] regs_src;
+  wire                        regs_tap_en;
+  wire [      BEA_SLOT_W-1:0] regs_tap_base;
+  wire [      BEA_SLOT_W-1:0] regs_tap_stride;
+  wire [     BEA_CHANS_W-1:0] regs_tap_chans;
+  wire                        regs_mem_wr_en;
+  wire [  BEA_NBANDS_ALL-1:0] regs_mem_word_q;
+  wire [     BEA_A_REG_W-1:0] regs_mem_reg_q;
+  wire [      BEA_APB_DW-1:0] regs_mem_wr_data;
+  wire                        regs_maxclr_wr;
+  wire [        BEA_CH_W-1:0] regs_maxclr_chan;
+  wire [       BEA_NBAND-1:0] regs_maxclr_mask;
+  wire                        regs_irq_q;
   // bea_in
-  wire                      in_tok_valid_q;
-  wire                      in_tok_close_q;
-  wire [    BEA_PAIR_W-1:0] in_tok_idx_q;
-  wire [     BEA_BIN_W-1:0] in_tok_x0_q;
-  wire [     BEA_BIN_W-1:0] in_tok_x1_q;
-  wire [      BEA_CH_W-1:0] in_tok_chan_q;
-  wire                      in_tok_bad_q;
-  wire                      in_tok_ok_q;
-  wire                      in_seq_err_q;
+  wire                        in_tok_valid_q;
+  wire                        in_tok_close_q;
+  wire [      BEA_PAIR_W-1:0] in_tok_idx_q;
+  wire [       BEA_BIN_W-1:0] in_tok_x0_q;
+  wire [       BEA_BIN_W-1:0] in_tok_x1_q;
+  wire [        BEA_CH_W-1:0] in_tok_chan_q;
+  wire                        in_tok_bad_q;
+  wire                        in_tok_ok_q;
+  wire                        in_seq_err_q;
   // bea_axitap
-  wire                      tap_b_hs;
-  wire                      tap_tok_valid_q;
-  wire                      tap_tok_close_q;
-  wire [    BEA_PAIR_W-1:0] tap_tok_idx_q;
-  wire [     BEA_BIN_W-1:0] tap_tok_x0_q;
-  wire [     BEA_BIN_W-1:0] tap_tok_x1_q;
-  wire [      BEA_CH_W-1:0] tap_tok_chan_q;
-  wire                      tap_tok_bad_q;
-  wire                      tap_tok_ok_q;
-  wire                      tap_outside_q;
-  wire                      tap_overlap_q;
-  wire                      tap_stray_q;
+  wire                        tap_b_hs;
+  wire                        tap_tok_valid_q;
+  wire                        tap_tok_close_q;
+  wire [      BEA_PAIR_W-1:0] tap_tok_idx_q;
+  wire [       BEA_BIN_W-1:0] tap_tok_x0_q;
+  wire [       BEA_BIN_W-1:0] tap_tok_x1_q;
+  wire [        BEA_CH_W-1:0] tap_tok_chan_q;
+  wire                        tap_tok_bad_q;
+  wire                        tap_tok_ok_q;
+  wire                        tap_outside_q;
+  wire                        tap_overlap_q;
+  wire                        tap_stray_q;
   // bea_energy, both instances
-  wire                      en_in_res_valid_q;
-  wire [      BEA_CH_W-1:0] en_in_res_chan_q;
-  wire                      en_in_res_bad_q;
-  wire                      en_in_res_ok_q;
-  wire [   BEA_ROW_E_W-1:0] en_in_res_energy_q;
-  wire                      en_tap_res_valid_q;
-  wire [      BEA_CH_W-1:0] en_tap_res_chan_q;
-  wire                      en_tap_res_bad_q;
-  wire                      en_tap_res_ok_q;
-  wire [   BEA_ROW_E_W-1:0] en_tap_res_energy_q;
+  wire                        en_in_res_valid_q;
+  wire [        BEA_CH_W-1:0] en_in_res_chan_q;
+  wire                        en_in_res_bad_q;
+  wire [  BEA_NBANDS_ALL-1:0] en_in_res_row_q;
+  wire [     BEA_ROW_E_W-1:0] en_in_res_energy_q;
+  wire                        en_tap_res_valid_q;
+  wire [        BEA_CH_W-1:0] en_tap_res_chan_q;
+  wire                        en_tap_res_bad_q;
+  wire [  BEA_NBANDS_ALL-1:0] en_tap_res_row_q;
+  wire [     BEA_ROW_E_W-1:0] en_tap_res_energy_q;
   // source select
-  wire                      top_frm_from_tap;
-  wire                      top_frm_valid;
-  wire [      BEA_CH_W-1:0] top_frm_chan;
-  wire                      top_frm_bad;
-  wire [   BEA_ROW_E_W-1:0] top_frm_energy;
+  wire [  BEA_NBANDS_ALL-1:0] top_frm_row;
+  wire                        top_frm_valid;
+  wire [        BEA_CH_W-1:0] top_frm_chan;
+  wire                        top_frm_bad;
+  wire [     BEA_ROW_E_W-1:0] top_frm_energy;
   // bea_avg
-  wire [      BEA_CH_W-1:0] avg_rd_chan;
-  wire                      avg_wr_en;
-  wire [      BEA_CH_W-1:0] avg_wr_chan;
-  wire [   BEA_ROW_E_W-1:0] avg_wr_e;
-  wire [   BEA_ROW_E_W-1:0] avg_wr_avg;
-  wire [   BEA_ROW_E_W-1:0] avg_wr_max;
-  wire [       BEA_NCH-1:0] avg_primed_q;
-  wire [BEA_NBANDS_ALL-1:0] avg_clr_q;
-  wire                      avg_out_valid_q;
-  wire [      BEA_CH_W-1:0] avg_out_chan_q;
-  wire                      avg_out_bad_q;
-  wire [   BEA_ROW_E_W-1:0] avg_out_avg_q;
+  wire [  BEA_NBANDS_ALL-1:0] avg_wr_sel_q;
+  wire [2*BEA_NBANDS_ALL-1:0] avg_out_sel_q;
+  wire [     BEA_ROW_E_W-1:0] avg_wr_e;
+  wire [     BEA_ROW_E_W-1:0] avg_wr_avg;
+  wire [     BEA_ROW_E_W-1:0] avg_wr_max;
+  wire [         BEA_NCH-1:0] avg_primed_q;
+  wire [  BEA_NBANDS_ALL-1:0] avg_clr_q;
+  wire                        avg_out_valid_q;
+  wire [        BEA_CH_W-1:0] avg_out_chan_q;
+  wire                        avg_out_bad_q;
+  wire [     BEA_ROW_E_W-1:0] avg_out_avg_q;
   // bea_level
-  wire [      BEA_CH_W-1:0] lvl_rd_chan;
-  wire [BEA_NBANDS_ALL-1:0] lvl_warn_q;
-  wire [BEA_NBANDS_ALL-1:0] lvl_alarm_q;
-  wire [       BEA_NCH-1:0] lvl_pin_warn_q;
-  wire [       BEA_NCH-1:0] lvl_pin_alarm_q;
-  wire                      lvl_dec_valid_q;
-  wire [      BEA_CH_W-1:0] lvl_dec_chan_q;
-  wire                      lvl_dec_bad_q;
+  wire [  BEA_NBANDS_ALL-1:0] lvl_warn_q;
+  wire [  BEA_NBANDS_ALL-1:0] lvl_alarm_q;
+  wire [         BEA_NCH-1:0] lvl_pin_warn_q;
+  wire [         BEA_NCH-1:0] lvl_pin_alarm_q;
+  wire                        lvl_dec_valid_q;
+  wire [        BEA_CH_W-1:0] lvl_dec_chan_q;
+  wire                        lvl_dec_bad_q;
   // bea_mem
-  wire [       BEA_E_W-1:0] mem_apb_rd_data;
-  wire [ BEA_CFG_ALL_W-1:0] mem_band_cfg;
-  wire [   BEA_ROW_E_W-1:0] mem_avg_row;
-  wire [   BEA_ROW_E_W-1:0] mem_max_row;
-  wire [ BEA_ROW_THR_W-1:0] mem_warn_row;
-  wire [ BEA_ROW_THR_W-1:0] mem_alarm_row;
+  wire [         BEA_E_W-1:0] mem_apb_rd_data;
+  wire [   BEA_CFG_ALL_W-1:0] mem_band_cfg;
+  wire [     BEA_ROW_E_W-1:0] mem_avg_row;
+  wire [     BEA_ROW_E_W-1:0] mem_max_row;
+  wire [   BEA_ROW_THR_W-1:0] mem_warn_row;
+  wire [   BEA_ROW_THR_W-1:0] mem_alarm_row;
 
   // ---------------------------------------------------------------- reset
   bea_rst_sync u_rst_sync (
@@ -228,8 +225,8 @@ module bea_top (
       .en_res_valid_q (en_in_res_valid_q),
       .en_res_chan_q  (en_in_res_chan_q),
       .en_res_bad_q   (en_in_res_bad_q),
-      .en_res_ok_q    (en_in_res_ok_q),
-      .en_res_energy_q(en_in_res_energy_q)
+      .en_res_energy_q(en_in_res_energy_q),
+      .en_res_row_q   (en_in_res_row_q)
   );
 
   bea_energy u_energy_tap (
@@ -247,18 +244,19 @@ module bea_top (
       .en_res_valid_q (en_tap_res_valid_q),
       .en_res_chan_q  (en_tap_res_chan_q),
       .en_res_bad_q   (en_tap_res_bad_q),
-      .en_res_ok_q    (en_tap_res_ok_q),
-      .en_res_energy_q(en_tap_res_energy_q)
+      .en_res_energy_q(en_tap_res_energy_q),
+      .en_res_row_q   (en_tap_res_row_q)
   );
 
   // ---------------------------------------------------------------- source select
-  // The two results never meet in one cycle: the stream pauses in the cycle after each B
-  // (sections 4.3 and 7). Dropped spectra (not ok) go no further.
-  assign top_frm_from_tap = en_tap_res_valid_q && en_tap_res_ok_q;
-  assign top_frm_valid = (en_in_res_valid_q && en_in_res_ok_q) || top_frm_from_tap;
-  assign top_frm_chan = top_frm_from_tap ? en_tap_res_chan_q : en_in_res_chan_q;
-  assign top_frm_bad = top_frm_from_tap ? en_tap_res_bad_q : en_in_res_bad_q;
-  assign top_frm_energy = top_frm_from_tap ? en_tap_res_energy_q : en_in_res_energy_q;
+  // Each result is zero except in the cycle after a processed spectrum's close, and the two
+  // never meet in one cycle (the stream pauses in the cycle after each B, sections 4.3 and 7):
+  // the select is an OR.
+  assign top_frm_valid  = en_in_res_valid_q || en_tap_res_valid_q;
+  assign top_frm_chan   = en_in_res_chan_q | en_tap_res_chan_q;
+  assign top_frm_bad    = en_in_res_bad_q || en_tap_res_bad_q;
+  assign top_frm_energy = en_in_res_energy_q | en_tap_res_energy_q;
+  assign top_frm_row    = en_in_res_row_q | en_tap_res_row_q;
 
   // ---------------------------------------------------------------- decision pipeline
   bea_avg u_avg (
@@ -268,6 +266,7 @@ module bea_top (
       .top_frm_chan    (top_frm_chan),
       .top_frm_bad     (top_frm_bad),
       .top_frm_energy  (top_frm_energy),
+      .top_frm_row     (top_frm_row),
       .regs_en         (regs_en),
       .regs_maxclr_wr  (regs_maxclr_wr),
       .regs_maxclr_chan(regs_maxclr_chan),
@@ -275,9 +274,7 @@ module bea_top (
       .mem_band_cfg    (mem_band_cfg),
       .mem_avg_row     (mem_avg_row),
       .mem_max_row     (mem_max_row),
-      .avg_rd_chan     (avg_rd_chan),
-      .avg_wr_en       (avg_wr_en),
-      .avg_wr_chan     (avg_wr_chan),
+      .avg_wr_sel_q    (avg_wr_sel_q),
       .avg_wr_e        (avg_wr_e),
       .avg_wr_avg      (avg_wr_avg),
       .avg_wr_max      (avg_wr_max),
@@ -286,7 +283,8 @@ module bea_top (
       .avg_out_valid_q (avg_out_valid_q),
       .avg_out_chan_q  (avg_out_chan_q),
       .avg_out_bad_q   (avg_out_bad_q),
-      .avg_out_avg_q   (avg_out_avg_q)
+      .avg_out_avg_q   (avg_out_avg_q),
+      .avg_out_sel_q   (avg_out_sel_q)
   );
 
   bea_level u_level (
@@ -300,7 +298,6 @@ module bea_top (
       .mem_band_cfg   (mem_band_cfg),
       .mem_warn_row   (mem_warn_row),
       .mem_alarm_row  (mem_alarm_row),
-      .lvl_rd_chan    (lvl_rd_chan),
       .lvl_warn_q     (lvl_warn_q),
       .lvl_alarm_q    (lvl_alarm_q),
       .lvl_pin_warn_q (lvl_pin_warn_q),
@@ -314,21 +311,19 @@ module bea_top (
       .clk             (clk),
       .rst_n           (rsync_rst_n),
       .regs_mem_wr_en  (regs_mem_wr_en),
-      .regs_mem_chan   (regs_mem_chan),
-      .regs_mem_band   (regs_mem_band),
-      .regs_mem_reg    (regs_mem_reg),
+      .regs_mem_word_q (regs_mem_word_q),
+      .regs_mem_reg_q  (regs_mem_reg_q),
       .regs_mem_wr_data(regs_mem_wr_data),
       .mem_apb_rd_data (mem_apb_rd_data),
       .mem_band_cfg    (mem_band_cfg),
-      .avg_rd_chan     (avg_rd_chan),
+      .top_frm_row     (top_frm_row),
       .mem_avg_row     (mem_avg_row),
       .mem_max_row     (mem_max_row),
-      .avg_wr_en       (avg_wr_en),
-      .avg_wr_chan     (avg_wr_chan),
+      .avg_wr_sel_q    (avg_wr_sel_q),
       .avg_wr_e        (avg_wr_e),
       .avg_wr_avg      (avg_wr_avg),
       .avg_wr_max      (avg_wr_max),
-      .lvl_rd_chan     (lvl_rd_chan),
+      .avg_out_sel_q   (avg_out_sel_q),
       .mem_warn_row    (mem_warn_row),
       .mem_alarm_row   (mem_alarm_row)
   );
@@ -349,9 +344,8 @@ module bea_top (
       .PSLVERR         (PSLVERR),
       .mem_apb_rd_data (mem_apb_rd_data),
       .regs_mem_wr_en  (regs_mem_wr_en),
-      .regs_mem_chan   (regs_mem_chan),
-      .regs_mem_band   (regs_mem_band),
-      .regs_mem_reg    (regs_mem_reg),
+      .regs_mem_word_q (regs_mem_word_q),
+      .regs_mem_reg_q  (regs_mem_reg_q),
       .regs_mem_wr_data(regs_mem_wr_data),
       .avg_primed_q    (avg_primed_q),
       .avg_clr_q       (avg_clr_q),
