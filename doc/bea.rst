@@ -81,8 +81,7 @@ is ``rtl/bea/bea.f``.
 ======================
 
 All inputs are synchronous to ``clk`` except ``rst_n``. Every output is a flop output or a
-constant; no input reaches an output combinationally. In reset every output is 0 except
-``PREADY`` (1). The ``tap_*`` inputs are wired to the engine's ``m_axi_*`` pins of the same
+constant; no input reaches an output combinationally. In reset every output is 0. The ``tap_*`` inputs are wired to the engine's ``m_axi_*`` pins of the same
 name (``tap_awaddr`` to ``m_axi_awaddr`` and so on); the tap drives nothing back.
 
 ==================  ===  =====  ==============================================================
@@ -121,7 +120,7 @@ PWDATA              in   32
 PSTRB               in   4      byte strobes, honoured on writes
 PPROT               in   3      ignored: no protected registers
 PRDATA              out  32     flop; zero outside the access phase
-PREADY              out  1      constant 1: every transfer completes without wait states
+PREADY              out  1      flop: 1 in the second access cycle (one wait state, 9.1)
 PSLVERR             out  1      flop; zero outside the access phase
 bea_warn            out  8      channel c: a warning level of an enabled band is active
 bea_alarm           out  8      channel c: an alarm level of an enabled band is active
@@ -321,7 +320,7 @@ PRIMED, clear  8 + 64                         72      yes         flops in ``bea
 =============  =============================  ======  ==========  =========================
 
 A row is one channel; the decision pipeline reads and writes a whole row at once, the APB one
-word. Every array stays at or under 4,096 bits, the flow's limit for memories in flops, so no
+word. Every port takes decoded selects from flops (10.7), as a register file does. Every array stays at or under 4,096 bits, the flow's limit for memories in flops, so no
 SRAM macro is needed: at 17 kbit in total a macro would save area, but the single-port macros
 would need a second cycle per access for the APB and the pipeline, and their 6.5 ns
 clock-to-output would cost a pipeline stage on every read. The wrapper keeps that choice
@@ -393,9 +392,13 @@ LEVELS[c] the per-band ACT bits.
 9.1 Access rules
 ----------------
 
-As the sigma-delta front end: ``PREADY`` is always 1. ``PRDATA`` and ``PSLVERR`` are flops
-loaded at the edge that ends the setup phase and cleared at the edge that ends the access phase
-(``PRDATA`` is 0 for a write); a write acts at the edge that ends the access phase. Byte lanes
+Every transfer has one wait state: the access phase is two cycles, ``PREADY`` 0 in the first
+and 1 in the second. The edge that ends the setup phase registers PADDR, PWRITE, PWDATA and
+PSTRB (APB holds them through the access phase) and the decoded word select of the band
+registers, so that no storage decode hangs on the pins. ``PRDATA`` and ``PSLVERR`` are flops
+loaded at the edge that ends the first access cycle (a read returns the state of that cycle)
+and cleared at the edge that ends the access phase (``PRDATA`` is 0 for a write); a write acts
+at the edge that ends the access phase. Byte lanes
 with ``PSTRB`` 0 keep their bits; range checks look at the merged word. Reserved bits read 0 and
 ignore writes. ``PSLVERR`` = 1, with no state change, for:
 
@@ -469,9 +472,9 @@ Widths in brackets; all units take ``clk`` and ``rst_n`` (the synchronized reset
 ----------------------------------
 
 ``bea_top``: the pins of section 3. ``bea_rst_sync``: ``clk``, ``rst_n`` (pin), ``rsync_rst_n``
-(out). The source select merges the two frame results: ``top_frm_valid = en_in_res_valid &
-en_in_res_ok | en_tap_res_valid & en_tap_res_ok`` and the channel, bad flag and energies of the
-valid one (combinational; the two are never valid together, asserted by a bound checker).
+(out). The source select merges the two frame results by OR (``top_frm_valid``,
+``top_frm_chan``, ``top_frm_bad``, ``top_frm_energy``, ``top_frm_row``): each is zero unless
+valid, and the two are never valid together (section 7; to be asserted by a bound checker).
 
 10.2 ``bea_in``
 ---------------
@@ -548,15 +551,19 @@ tok_chan            in   3
 tok_bad             in   1
 tok_ok              in   1
 mem_band_cfg        in   2048   BAND registers of all bands (LO, HI used)
-en_res_valid_q      out  1      frame result, the cycle after edge R (token edge + 5)
-en_res_chan_q       out  3
+en_res_valid_q      out  1      result of a processed spectrum (closed with ok), the cycle
+                                after edge R (token edge + 5)
+en_res_chan_q       out  3      the result's fields, all 0 unless en_res_valid_q
 en_res_bad_q        out  1
-en_res_ok_q         out  1
 en_res_energy_q     out  288    E of bands 0..7 (36 bits each)
+en_res_row_q        out  64     row selects of the decision pipeline's reads: bit 8r + b is 1
+                                for r = the channel (a copy per band b)
 ==================  ===  =====  ==============================================================
 
 Stages e1..e5 of section 7. The eight band sums clear at a close; a close without a pair
-delivers the sums as they are. Band membership is taken at e1 from the token's channel.
+delivers the sums as they are. Band membership is taken at e1 from the token's channel. A
+dropped spectrum (ok = 0) gives no result. The close is registered once per band at e4, so no
+single flop drives the 576 sum and result flops.
 
 10.5 ``bea_avg``
 ----------------
@@ -568,17 +575,17 @@ top_frm_valid       in   1      merged frame result (10.1), processed spectra on
 top_frm_chan        in   3
 top_frm_bad         in   1
 top_frm_energy      in   288
+top_frm_row         in   64     row selects (also to ``bea_mem``'s AVG and MAX row ports)
 regs_en             in   8      CTRL.EN (PRIMED clears while 0)
 regs_maxclr_wr      in   1      MAXCLR write, one cycle (the edge that ends the access)
 regs_maxclr_chan    in   3
 regs_maxclr_mask    in   8
 mem_band_cfg        in   2048   AVG_A used
-mem_avg_row         in   288    AVG row of ``avg_rd_chan`` (combinational)
-mem_max_row         in   288    MAX row of ``avg_rd_chan``
-avg_rd_chan         out  3      = ``top_frm_chan``
-avg_wr_en           out  1      at U: write ENERGY, AVG, MAX rows of ``avg_wr_chan``
-avg_wr_chan         out  3
-avg_wr_e            out  288
+mem_avg_row         in   288    AVG row selected by ``top_frm_row`` (combinational)
+mem_max_row         in   288    MAX row selected by ``top_frm_row``
+avg_wr_sel_q        out  64     written at U: word (row r, band b) at 8r + b, the spectrum's
+                                row if good; the same selects write ENERGY, AVG and MAX
+avg_wr_e            out  288    row data at U
 avg_wr_avg          out  288
 avg_wr_max          out  288
 avg_primed_q        out  8      PRIMED
@@ -587,6 +594,8 @@ avg_out_valid_q     out  1      to ``bea_level``, the cycle after U
 avg_out_chan_q      out  3
 avg_out_bad_q       out  1
 avg_out_avg_q       out  288    E_avg of the eight bands (new value)
+avg_out_sel_q       out  128    threshold row selects of stage l1 (to ``bea_mem``): word
+                                (row r, column j) at 16r + j, the spectrum's row
 ==================  ===  =====  ==============================================================
 
 10.6 ``bea_level``
@@ -600,8 +609,8 @@ regs_en             in   8      CTRL.EN (levels 0 while 0)
 mem_band_cfg        in   2048   BEN and debounce counts used
 mem_warn_row        in   512    WARN_SET, WARN_CLR of ``lvl_rd_chan``: band b SET at 64b,
                                 CLR at 64b + 32
-mem_alarm_row       in   512    ALARM_SET, ALARM_CLR, same layout
-lvl_rd_chan         out  3      channel in stage l1
+mem_alarm_row       in   512    ALARM_SET, ALARM_CLR, same layout (rows selected by
+                                ``avg_out_sel_q``)
 lvl_warn_q          out  64     warning ACT per band
 lvl_alarm_q         out  64     alarm ACT per band
 lvl_pin_warn_q      out  8      ``bea_warn``
@@ -620,26 +629,32 @@ lvl_dec_bad_q       out  1      ``bea_dec_bad``
 port                dir  width  meaning
 ==================  ===  =====  ==============================================================
 regs_mem_wr_en      in   1      APB write of a band register, at the edge ending the access
-regs_mem_chan       in   3      channel of the APB address (also selects the read word)
-regs_mem_band       in   3      band of the APB address
-regs_mem_reg        in   3      register offset >> 2 (0 BAND .. 7 MAX)
+regs_mem_word_q     in   64     one-hot band word (8c + b) of the APB address, registered at
+                                the end of setup; 0 outside the band registers
+regs_mem_reg_q      in   3      register offset >> 2 (0 BAND .. 7 MAX), registered
 regs_mem_wr_data    in   32     merged word (strobes applied)
-mem_apb_rd_data     out  36     the word at chan/band/reg (combinational; BAND and
-                                thresholds in 31:0)
+mem_apb_rd_data     out  36     the selected word (combinational; BAND and thresholds in
+                                31:0)
 mem_band_cfg        out  2048   BAND registers, flops
-avg_rd_chan         in   3
+top_frm_row         in   64     AVG and MAX row selects
 mem_avg_row         out  288
 mem_max_row         out  288
-avg_wr_*            in          from ``bea_avg``: rows of ENERGY, AVG, MAX
-lvl_rd_chan         in   3
+avg_wr_sel_q        in   64     ENERGY, AVG, MAX word write selects
+avg_wr_e            in   288
+avg_wr_avg          in   288
+avg_wr_max          in   288
+avg_out_sel_q       in   128    threshold row selects
 mem_warn_row        out  512
 mem_alarm_row       out  512
 ==================  ===  =====  ==============================================================
 
-``bea_ram #(ROWS, COLS, WIDTH)``: ``clk``; ``ram_wr_row`` (log2 ROWS), ``ram_wr_mask``
-(COLS, one bit per column), ``ram_wr_data`` (COLS*WIDTH, column j at ``j*WIDTH``) written at the
-edge for columns with mask 1; ``ram_rd_row`` -> ``ram_rd_data`` (COLS*WIDTH) and
-``ram_rd2_row``, ``ram_rd2_col`` -> ``ram_rd2_data`` (WIDTH), both combinational. ROWS = 8.
+``bea_ram #(ROWS, COLS, WIDTH)`` is a register file of ROWS x COLS words, word (r, c) at
+``(r*COLS + c)*WIDTH``, with decoded selects: ``clk``; ``ram_wr_sel`` (ROWS*COLS) and
+``ram_wr_data`` (COLS*WIDTH, column c's data at ``c*WIDTH``) write word (r, c) with column
+c's data at the edge; ``ram_rd_sel`` (ROWS*COLS) -> ``ram_rd_data`` (COLS*WIDTH): column c is
+the OR over r of the selected words; ``ram_rd2_sel`` (ROWS*COLS) -> ``ram_rd2_data`` (WIDTH):
+the OR of all selected words. All selects come from flops, at most one per column (row port)
+or one in all (word port), so that each select line drives one word's gates.
 
 10.8 ``bea_regs``
 -----------------
@@ -649,7 +664,7 @@ of a write with partial strobes), ``avg_primed_q[8]``, ``avg_clr_q[64]``, ``lvl_
 ``lvl_pin_warn_q[8]``, ``lvl_pin_alarm_q[8]``, ``lvl_dec_valid_q``, ``lvl_dec_chan_q[3]``,
 ``lvl_dec_bad_q``, ``in_seq_err_q``, ``tap_outside_q``, ``tap_overlap_q``, ``tap_stray_q``.
 Outputs: PRDATA, PREADY, PSLVERR, ``regs_irq_q`` (pin ``bea_irq``), the ``regs_mem_*`` ports of
-10.7, ``regs_maxclr_wr``, ``regs_maxclr_chan[3]``, ``regs_maxclr_mask[8]`` and the flops
+10.7 (``regs_mem_word_q`` and ``regs_mem_reg_q`` flops), ``regs_maxclr_wr``, ``regs_maxclr_chan[3]``, ``regs_maxclr_mask[8]`` and the flops
 ``regs_en[8]``, ``regs_src[8]``, ``regs_tap_en``, ``regs_tap_base[26]``,
 ``regs_tap_stride[26]``, ``regs_tap_chans[4]``.
 
