@@ -23,7 +23,7 @@ module bea_avg (
     input  wire [ 287:0] mem_avg_row,
     input  wire [ 287:0] mem_max_row,
     // row writes at the update edge
-    output reg  [  63:0] avg_wr_sel_q,
+    output wire [  63:0] avg_wr_sel,
     output wire [ 287:0] avg_wr_e,
     output wire [ 287:0] avg_wr_avg,
     output wire [ 287:0] avg_wr_max,
@@ -35,7 +35,7 @@ module bea_avg (
     output reg  [   2:0] avg_out_chan_q,
     output reg           avg_out_bad_q,
     output reg  [ 287:0] avg_out_avg_q,
-    output reg  [ 127:0] avg_out_sel_q
+    output wire [ 127:0] avg_out_sel
 );
   // verilator lint_off UNUSEDPARAM
   // shared definitions: each unit uses only a subset
@@ -58,6 +58,9 @@ module bea_avg (
   reg     [ AVG_NB*BEA_DIFF_W-1:0] avg_diff_a1_q;
   reg     [AVG_NB*BEA_AVG_A_W-1:0] avg_shift_a1_q;
   reg     [            AVG_NB-1:0] avg_clr_a1_q;  // clears taken by this spectrum
+  reg     [          AVG_ROWS-1:0] avg_wr_row_q;  // row of the spectrum's channel
+  reg                              avg_wr_good_q;  // a good spectrum: its rows are written
+  reg     [          AVG_ROWS-1:0] avg_out_row_q;  // row for the threshold reads of l1
 
   reg                              avg_primed_now;
   reg     [            AVG_NB-1:0] avg_clr_now;
@@ -69,6 +72,7 @@ module bea_avg (
   // Channel state and AVG_A through the one-hot row selects (row r of band b at r*8 + b).
   integer                          row;
   integer                          col;
+  integer                          wr_row;
   always @(*) begin
     avg_primed_now = 1'b0;
     avg_clr_now = {AVG_NB{1'b0}};
@@ -126,7 +130,8 @@ module bea_avg (
       avg_diff_a1_q   <= {AVG_NB * BEA_DIFF_W{1'b0}};
       avg_shift_a1_q  <= {AVG_NB * BEA_AVG_A_W{1'b0}};
       avg_clr_a1_q    <= {AVG_NB{1'b0}};
-      avg_wr_sel_q    <= {AVG_ROWS * AVG_NB{1'b0}};
+      avg_wr_row_q    <= {AVG_ROWS{1'b0}};
+      avg_wr_good_q   <= 1'b0;
     end else begin
       avg_valid_a1_q  <= top_frm_valid;
       avg_chan_a1_q   <= top_frm_chan;
@@ -139,7 +144,10 @@ module bea_avg (
       avg_shift_a1_q  <= avg_shift;
       avg_clr_a1_q    <= avg_clr_now;
       // Bad spectra write no row.
-      avg_wr_sel_q    <= top_frm_bad ? {AVG_ROWS * AVG_NB{1'b0}} : top_frm_row;
+      for (wr_row = 0; wr_row < AVG_ROWS; wr_row = wr_row + 1) begin
+        avg_wr_row_q[wr_row] <= (top_frm_chan == wr_row[BEA_CH_W-1:0]);
+      end
+      avg_wr_good_q <= top_frm_valid && !top_frm_bad;
     end
   end
 
@@ -148,17 +156,21 @@ module bea_avg (
   assign avg_wr_avg = avg_new;
   assign avg_wr_max = avg_max_a1_q;
 
-  // Threshold row selects of bea_level's l1 stage: row r, column j (SET and CLR of band j/2) at
-  // r*16 + j, each copy driving the 32 bits of one threshold of both threshold arrays.
+  // Word selects are gates of two flops (row and qualifier), never a flop alone: the select
+  // nets have fanouts of hundreds, which the synthesis buffers on gate outputs only.
   genvar ch;
   generate
     for (ch = 0; ch < AVG_ROWS; ch = ch + 1) begin : g_sel
+      // ENERGY, AVG, MAX word (row r, band b) at r*8 + b, written at U.
+      assign avg_wr_sel[ch*AVG_NB+:AVG_NB] = {AVG_NB{avg_wr_row_q[ch] && avg_wr_good_q}};
+      // Threshold words of bea_level's l1 stage: row r, column j at r*16 + j.
+      assign avg_out_sel[ch*AVG_THR_COLS+:AVG_THR_COLS] =
+          {AVG_THR_COLS{avg_out_row_q[ch] && avg_out_valid_q}};
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          avg_out_sel_q[ch*AVG_THR_COLS+:AVG_THR_COLS] <= {AVG_THR_COLS{1'b0}};
+          avg_out_row_q[ch] <= 1'b0;
         end else begin
-          avg_out_sel_q[ch*AVG_THR_COLS+:AVG_THR_COLS] <=
-              {AVG_THR_COLS{avg_valid_a1_q && (avg_chan_a1_q == ch)}};
+          avg_out_row_q[ch] <= (avg_chan_a1_q == ch);
         end
       end
     end
@@ -187,9 +199,9 @@ module bea_avg (
           avg_primed_q[ch] <= 1'b0;
           avg_clr_q[ch*AVG_NB+:AVG_NB] <= {AVG_NB{1'b0}};
         end else begin
-          avg_primed_q[ch] <= regs_en[ch] && (avg_primed_q[ch] || avg_wr_sel_q[ch*AVG_NB]);
+          avg_primed_q[ch] <= regs_en[ch] && (avg_primed_q[ch] || avg_wr_sel[ch*AVG_NB]);
           avg_clr_q[ch*AVG_NB+:AVG_NB] <= (avg_clr_q[ch*AVG_NB+:AVG_NB]
-              & ~(avg_wr_sel_q[ch*AVG_NB+:AVG_NB] & avg_clr_a1_q))
+              & ~(avg_wr_sel[ch*AVG_NB+:AVG_NB] & avg_clr_a1_q))
               | ((regs_maxclr_wr && (regs_maxclr_chan == ch)) ? regs_maxclr_mask : {AVG_NB{1'b0}});
         end
       end

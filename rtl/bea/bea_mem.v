@@ -15,12 +15,12 @@ module bea_mem (
     input  wire [  63:0] top_frm_row,
     output wire [ 287:0] mem_avg_row,
     output wire [ 287:0] mem_max_row,
-    input  wire [  63:0] avg_wr_sel_q,
+    input  wire [  63:0] avg_wr_sel,
     input  wire [ 287:0] avg_wr_e,
     input  wire [ 287:0] avg_wr_avg,
     input  wire [ 287:0] avg_wr_max,
     // bea_level rows
-    input  wire [ 127:0] avg_out_sel_q,
+    input  wire [ 127:0] avg_out_sel,
     output wire [ 511:0] mem_warn_row,
     output wire [ 511:0] mem_alarm_row
 );
@@ -116,7 +116,7 @@ module bea_mem (
       .clk         (clk),
       .ram_wr_sel  (mem_warn_wr),
       .ram_wr_data (mem_thr_data),
-      .ram_rd_sel  (avg_out_sel_q),
+      .ram_rd_sel  (avg_out_sel),
       .ram_rd_data (mem_warn_row),
       .ram_rd2_sel (mem_warn_sel),
       .ram_rd2_data(mem_warn_word)
@@ -130,7 +130,7 @@ module bea_mem (
       .clk         (clk),
       .ram_wr_sel  (mem_alarm_wr),
       .ram_wr_data (mem_thr_data),
-      .ram_rd_sel  (avg_out_sel_q),
+      .ram_rd_sel  (avg_out_sel),
       .ram_rd_data (mem_alarm_row),
       .ram_rd2_sel (mem_alarm_sel),
       .ram_rd2_data(mem_alarm_word)
@@ -148,7 +148,7 @@ module bea_mem (
       .WIDTH(BEA_E_W)
   ) u_ram_e (
       .clk         (clk),
-      .ram_wr_sel  (avg_wr_sel_q),
+      .ram_wr_sel  (avg_wr_sel),
       .ram_wr_data (avg_wr_e),
       .ram_rd_sel  (top_frm_row),
       .ram_rd_data (mem_e_row),
@@ -162,7 +162,7 @@ module bea_mem (
       .WIDTH(BEA_E_W)
   ) u_ram_avg (
       .clk         (clk),
-      .ram_wr_sel  (avg_wr_sel_q),
+      .ram_wr_sel  (avg_wr_sel),
       .ram_wr_data (avg_wr_avg),
       .ram_rd_sel  (top_frm_row),
       .ram_rd_data (mem_avg_row),
@@ -176,7 +176,7 @@ module bea_mem (
       .WIDTH(BEA_E_W)
   ) u_ram_max (
       .clk         (clk),
-      .ram_wr_sel  (avg_wr_sel_q),
+      .ram_wr_sel  (avg_wr_sel),
       .ram_wr_data (avg_wr_max),
       .ram_rd_sel  (top_frm_row),
       .ram_rd_data (mem_max_row),

@@ -111,8 +111,8 @@ module bea_top (
   wire                        top_frm_bad;
   wire [     BEA_ROW_E_W-1:0] top_frm_energy;
   // bea_avg
-  wire [  BEA_NBANDS_ALL-1:0] avg_wr_sel_q;
-  wire [2*BEA_NBANDS_ALL-1:0] avg_out_sel_q;
+  wire [  BEA_NBANDS_ALL-1:0] avg_wr_sel;
+  wire [2*BEA_NBANDS_ALL-1:0] avg_out_sel;
   wire [     BEA_ROW_E_W-1:0] avg_wr_e;
   wire [     BEA_ROW_E_W-1:0] avg_wr_avg;
   wire [     BEA_ROW_E_W-1:0] avg_wr_max;
@@ -274,7 +274,7 @@ module bea_top (
       .mem_band_cfg    (mem_band_cfg),
       .mem_avg_row     (mem_avg_row),
       .mem_max_row     (mem_max_row),
-      .avg_wr_sel_q    (avg_wr_sel_q),
+      .avg_wr_sel      (avg_wr_sel),
       .avg_wr_e        (avg_wr_e),
       .avg_wr_avg      (avg_wr_avg),
       .avg_wr_max      (avg_wr_max),
@@ -284,7 +284,7 @@ module bea_top (
       .avg_out_chan_q  (avg_out_chan_q),
       .avg_out_bad_q   (avg_out_bad_q),
       .avg_out_avg_q   (avg_out_avg_q),
-      .avg_out_sel_q   (avg_out_sel_q)
+      .avg_out_sel     (avg_out_sel)
   );
 
   bea_level u_level (
@@ -319,11 +319,11 @@ module bea_top (
       .top_frm_row     (top_frm_row),
       .mem_avg_row     (mem_avg_row),
       .mem_max_row     (mem_max_row),
-      .avg_wr_sel_q    (avg_wr_sel_q),
+      .avg_wr_sel      (avg_wr_sel),
       .avg_wr_e        (avg_wr_e),
       .avg_wr_avg      (avg_wr_avg),
       .avg_wr_max      (avg_wr_max),
-      .avg_out_sel_q   (avg_out_sel_q),
+      .avg_out_sel     (avg_out_sel),
       .mem_warn_row    (mem_warn_row),
       .mem_alarm_row   (mem_alarm_row)
   );
