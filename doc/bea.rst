@@ -583,7 +583,7 @@ regs_maxclr_mask    in   8
 mem_band_cfg        in   2048   AVG_A used
 mem_avg_row         in   288    AVG row selected by ``top_frm_row`` (combinational)
 mem_max_row         in   288    MAX row selected by ``top_frm_row``
-avg_wr_sel_q        out  64     written at U: word (row r, band b) at 8r + b, the spectrum's
+avg_wr_sel          out  64     written at U: word (row r, band b) at 8r + b, the spectrum's
                                 row if good; the same selects write ENERGY, AVG and MAX
 avg_wr_e            out  288    row data at U
 avg_wr_avg          out  288
@@ -594,7 +594,7 @@ avg_out_valid_q     out  1      to ``bea_level``, the cycle after U
 avg_out_chan_q      out  3
 avg_out_bad_q       out  1
 avg_out_avg_q       out  288    E_avg of the eight bands (new value)
-avg_out_sel_q       out  128    threshold row selects of stage l1 (to ``bea_mem``): word
+avg_out_sel         out  128    threshold row selects of stage l1 (to ``bea_mem``): word
                                 (row r, column j) at 16r + j, the spectrum's row
 ==================  ===  =====  ==============================================================
 
@@ -610,7 +610,7 @@ mem_band_cfg        in   2048   BEN and debounce counts used
 mem_warn_row        in   512    WARN_SET, WARN_CLR of ``lvl_rd_chan``: band b SET at 64b,
                                 CLR at 64b + 32
 mem_alarm_row       in   512    ALARM_SET, ALARM_CLR, same layout (rows selected by
-                                ``avg_out_sel_q``)
+                                ``avg_out_sel``)
 lvl_warn_q          out  64     warning ACT per band
 lvl_alarm_q         out  64     alarm ACT per band
 lvl_pin_warn_q      out  8      ``bea_warn``
@@ -639,11 +639,11 @@ mem_band_cfg        out  2048   BAND registers, flops
 top_frm_row         in   64     AVG and MAX row selects
 mem_avg_row         out  288
 mem_max_row         out  288
-avg_wr_sel_q        in   64     ENERGY, AVG, MAX word write selects
+avg_wr_sel          in   64     ENERGY, AVG, MAX word write selects
 avg_wr_e            in   288
 avg_wr_avg          in   288
 avg_wr_max          in   288
-avg_out_sel_q       in   128    threshold row selects
+avg_out_sel         in   128    threshold row selects
 mem_warn_row        out  512
 mem_alarm_row       out  512
 ==================  ===  =====  ==============================================================
@@ -653,8 +653,11 @@ mem_alarm_row       out  512
 ``ram_wr_data`` (COLS*WIDTH, column c's data at ``c*WIDTH``) write word (r, c) with column
 c's data at the edge; ``ram_rd_sel`` (ROWS*COLS) -> ``ram_rd_data`` (COLS*WIDTH): column c is
 the OR over r of the selected words; ``ram_rd2_sel`` (ROWS*COLS) -> ``ram_rd2_data`` (WIDTH):
-the OR of all selected words. All selects come from flops, at most one per column (row port)
-or one in all (word port), so that each select line drives one word's gates.
+the OR of all selected words. Every select is a flop or a gate of two flops (a row flop and its
+qualifier: ``avg_wr_sel``, ``avg_out_sel``), never a decode of an address that arrives late in
+the cycle; a select with a fanout of hundreds is a gate output, which the synthesis buffers
+(it does not buffer flop outputs before placement). At most one select is set per column (row
+port) or in all (word port).
 
 10.8 ``bea_regs``
 -----------------
