@@ -16,7 +16,7 @@ module bea_avg (
     input  wire [   2:0] regs_maxclr_chan,
     input  wire [   7:0] regs_maxclr_mask,
     // verilator lint_off UNUSEDSIGNAL
-    // only AVG_A is used here; the other BAND fields are for bea_energy and bea_level
+    // AVG_A and BEN are used here; the other BAND fields are for bea_energy and bea_level
     input  wire [2047:0] mem_band_cfg,
     // verilator lint_on UNUSEDSIGNAL
     // rows of the frame's channel, read with top_frm_row
@@ -163,9 +163,14 @@ module bea_avg (
     for (ch = 0; ch < AVG_ROWS; ch = ch + 1) begin : g_sel
       // ENERGY, AVG, MAX word (row r, band b) at r*8 + b, written at U.
       assign avg_wr_sel[ch*AVG_NB+:AVG_NB] = {AVG_NB{avg_wr_row_q[ch] && avg_wr_good_q}};
-      // Threshold words of bea_level's l1 stage: row r, column j at r*16 + j.
-      assign avg_out_sel[ch*AVG_THR_COLS+:AVG_THR_COLS] =
-          {AVG_THR_COLS{avg_out_row_q[ch] && avg_out_valid_q}};
+      // Threshold words of bea_level's l1 stage: row r, column j at r*16 + j. The compares are
+      // used only with avg_out_valid_q, so the select needs no qualifier but the band enable: a
+      // disabled band's thresholds are not read (its levels stay 0), and each band's select is
+      // its own gate, driving the 128 gates of its two thresholds in both arrays.
+      for (band = 0; band < AVG_NB; band = band + 1) begin : g_thr
+        assign avg_out_sel[ch*AVG_THR_COLS+2*band+:2] =
+            {2{avg_out_row_q[ch] && mem_band_cfg[(ch*AVG_NB+band)*BEA_CFG_W+BEA_F_BEN]}};
+      end
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           avg_out_row_q[ch] <= 1'b0;
