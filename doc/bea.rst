@@ -595,7 +595,8 @@ avg_out_chan_q      out  3
 avg_out_bad_q       out  1
 avg_out_avg_q       out  288    E_avg of the eight bands (new value)
 avg_out_sel         out  128    threshold row selects of stage l1 (to ``bea_mem``): word
-                                (row r, column j) at 16r + j, the spectrum's row
+                                (row r, column j) at 16r + j, the row of the channel last in
+                                a1, for bands with BEN = 1 (a disabled band reads 0)
 ==================  ===  =====  ==============================================================
 
 10.6 ``bea_level``
@@ -654,7 +655,8 @@ mem_alarm_row       out  512
 c's data at the edge; ``ram_rd_sel`` (ROWS*COLS) -> ``ram_rd_data`` (COLS*WIDTH): column c is
 the OR over r of the selected words; ``ram_rd2_sel`` (ROWS*COLS) -> ``ram_rd2_data`` (WIDTH):
 the OR of all selected words. Every select is a flop or a gate of two flops (a row flop and its
-qualifier: ``avg_wr_sel``, ``avg_out_sel``), never a decode of an address that arrives late in
+qualifier: ``avg_wr_sel`` with the good-spectrum flag, ``avg_out_sel`` with the band's BEN),
+never a decode of an address that arrives late in
 the cycle; a select with a fanout of hundreds is a gate output, which the synthesis buffers
 (it does not buffer flop outputs before placement). At most one select is set per column (row
 port) or in all (word port).
