@@ -142,7 +142,11 @@ module bea_regs (
   wire [            REGS_DW-1:0] regs_tap_chans_new;
   wire [            REGS_DW-1:0] regs_irq_en_new;
   // verilator lint_on UNUSEDSIGNAL
+  // verilator lint_off UNUSEDSIGNAL
+  // only the debounce counts of a merged BAND word are range-checked
   wire [            REGS_DW-1:0] regs_band_new;
+  // verilator lint_on UNUSEDSIGNAL
+  reg  [            REGS_DW-1:0] regs_old_q;  // band word read in the first access cycle
   wire [           BEA_ST_W-1:0] regs_status_set;
   wire [            BEA_NCH-1:0] regs_bad_set;
 
@@ -258,7 +262,9 @@ module bea_regs (
   assign regs_w1c = regs_wdata_q & regs_wmask;
 
   assign regs_mem_wr_en = regs_wr && regs_hit_band;
-  assign regs_mem_wr_data = regs_band_new;
+  // The write takes the old word registered in the first access cycle (BAND and thresholds
+  // change only by this write), so that the read network is not in front of the write fanout.
+  assign regs_mem_wr_data = (regs_old_q & ~regs_wmask) | (regs_wdata_q & regs_wmask);
   assign regs_maxclr_wr = regs_wr && regs_hit_maxclr;
   assign regs_maxclr_chan = regs_perch_idx;
   assign regs_maxclr_mask = regs_w1c[BEA_NBAND-1:0];
@@ -296,11 +302,15 @@ module bea_regs (
       regs_ready_q   <= 1'b0;
       regs_wr_go_q   <= 1'b0;
       regs_hi_q      <= {BEA_HI_W{1'b0}};
+      regs_old_q     <= REGS_ZERO;
     end else begin
       regs_prdata_q  <= regs_rd_judged ? regs_rd_word : REGS_ZERO;
       regs_pslverr_q <= regs_access && regs_err;
       regs_ready_q   <= regs_access;
       regs_wr_go_q   <= regs_access && regs_write_q && !regs_err;
+      if (regs_access) begin
+        regs_old_q <= mem_apb_rd_data[REGS_DW-1:0];
+      end
       if (regs_rd_judged && regs_hit_band && regs_band_value) begin
         regs_hi_q <= regs_value[BEA_E_W-1:REGS_DW];
       end
