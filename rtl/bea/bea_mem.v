@@ -88,8 +88,8 @@ module bea_mem (
   always @(*) begin
     mem_band_word = {BEA_CFG_W{1'b0}};
     for (word = 0; word < MEM_NW; word = word + 1) begin
-      mem_band_word = mem_band_word
-          | ({BEA_CFG_W{regs_mem_word_q[word]}} & mem_band_cfg[word*BEA_CFG_W+:BEA_CFG_W]);
+      mem_band_word = mem_band_word | ({BEA_CFG_W{regs_mem_word_q[word] && mem_is_band}}
+          & mem_band_cfg[word*BEA_CFG_W+:BEA_CFG_W]);
     end
   end
 
@@ -186,7 +186,7 @@ module bea_mem (
 
   // ---------------------------------------------------------------- APB word
   // Every read port above is qualified by its register number, so the words are ORed.
-  assign mem_apb_rd_data = ({BEA_E_W{mem_is_band}} & {{BEA_E_W - BEA_CFG_W{1'b0}}, mem_band_word})
+  assign mem_apb_rd_data = {{BEA_E_W - BEA_CFG_W{1'b0}}, mem_band_word}
       | {{BEA_E_W - BEA_THR_W{1'b0}}, mem_warn_word} | {{BEA_E_W - BEA_THR_W{1'b0}}, mem_alarm_word}
       | mem_e_word | mem_avg_word | mem_max_word;
 

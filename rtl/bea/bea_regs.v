@@ -64,91 +64,115 @@ module bea_regs (
   localparam [6:0] REGS_PERCH_MAXCLR = BEA_A_MAXCLR[11:5];
   localparam [BEA_CHANS_W-1:0] REGS_CHANS_MAX = BEA_NCH[BEA_CHANS_W-1:0];
   localparam [BEA_DEB_W-1:0] REGS_DEB_ZERO = {BEA_DEB_W{1'b0}};
+  // decoded address flags
+  localparam integer REGS_H_ALIGNED = 0;
+  localparam integer REGS_H_ID = 1;
+  localparam integer REGS_H_CTRL = 2;
+  localparam integer REGS_H_TAP_BASE = 3;
+  localparam integer REGS_H_TAP_STRIDE = 4;
+  localparam integer REGS_H_TAP_CHANS = 5;
+  localparam integer REGS_H_STATUS = 6;
+  localparam integer REGS_H_IRQ_EN = 7;
+  localparam integer REGS_H_LIVE = 8;
+  localparam integer REGS_H_TAP_CNT = 9;
+  localparam integer REGS_H_HI = 10;
+  localparam integer REGS_H_CNT = 11;
+  localparam integer REGS_H_LEVELS = 12;
+  localparam integer REGS_H_MAXCLR = 13;
+  localparam integer REGS_H_BAND = 14;
+  localparam integer REGS_H_VALUE = 15;  // ENERGY, AVG or MAX of a band
+  localparam integer REGS_H_BAND_CFG = 16;  // BAND of a band
+  localparam integer REGS_H_N = 17;
 
   // ---------------------------------------------------------------- state
-  reg  [            REGS_DW-1:0] regs_prdata_q;
-  reg                            regs_ready_q;  // second access cycle
-  reg                            regs_wr_go_q;  // a judged write acts at the next edge
-  reg  [         BEA_APB_AW-1:0] regs_addr_q;
-  reg                            regs_write_q;
-  reg  [            REGS_DW-1:0] regs_wdata_q;
-  reg  [                    3:0] regs_strb_q;
-  wire [           BEA_CH_W-1:0] regs_band_chan;
-  wire [         BEA_BAND_W-1:0] regs_band_idx;
-  wire [        BEA_A_REG_W-1:0] regs_band_reg;
-  reg                            regs_pslverr_q;
-  reg  [           BEA_ST_W-1:0] regs_status_q;
-  reg  [           BEA_ST_W-1:0] regs_irq_en_q;
-  reg  [            BEA_NCH-1:0] regs_warn_prev_q;
-  reg  [            BEA_NCH-1:0] regs_alarm_prev_q;
-  reg  [           BEA_HI_W-1:0] regs_hi_q;
-  reg  [BEA_F_CNT_OUTSIDE_W-1:0] regs_outside_cnt_q;
-  reg  [BEA_F_CNT_OVERLAP_W-1:0] regs_overlap_cnt_q;
-  reg  [  BEA_F_CNT_STRAY_W-1:0] regs_stray_cnt_q;
-  reg  [  BEA_NCH*BEA_CNT_W-1:0] regs_frames_q;
-  reg  [  BEA_NCH*BEA_CNT_W-1:0] regs_bad_q;
+  reg     [            REGS_DW-1:0] regs_prdata_q;
+  reg                               regs_ready_q;  // second access cycle
+  reg                               regs_wr_go_q;  // a judged write acts at the next edge
+  reg     [         BEA_APB_AW-2:2] regs_addr_q;  // channel, band and register number
+  reg                               regs_write_q;
+  reg     [            REGS_DW-1:0] regs_wdata_q;
+  reg     [                    3:0] regs_strb_q;
+  wire    [           BEA_CH_W-1:0] regs_band_chan;
+  wire    [         BEA_BAND_W-1:0] regs_band_idx;
+  reg                               regs_pslverr_q;
+  reg     [           BEA_ST_W-1:0] regs_status_q;
+  reg     [           BEA_ST_W-1:0] regs_irq_en_q;
+  reg     [            BEA_NCH-1:0] regs_warn_prev_q;
+  reg     [            BEA_NCH-1:0] regs_alarm_prev_q;
+  reg     [           BEA_HI_W-1:0] regs_hi_q;
+  reg     [BEA_F_CNT_OUTSIDE_W-1:0] regs_outside_cnt_q;
+  reg     [BEA_F_CNT_OVERLAP_W-1:0] regs_overlap_cnt_q;
+  reg     [  BEA_F_CNT_STRAY_W-1:0] regs_stray_cnt_q;
+  reg     [  BEA_NCH*BEA_CNT_W-1:0] regs_frames_q;
+  reg     [  BEA_NCH*BEA_CNT_W-1:0] regs_bad_q;
 
   // ---------------------------------------------------------------- decode
-  wire                           regs_setup;
-  wire                           regs_access;
-  wire [            REGS_DW-1:0] regs_wmask;
-  wire                           regs_aligned;
-  wire                           regs_hit_id;
-  wire                           regs_hit_ctrl;
-  wire                           regs_hit_tap_base;
-  wire                           regs_hit_tap_stride;
-  wire                           regs_hit_tap_chans;
-  wire                           regs_hit_status;
-  wire                           regs_hit_irq_en;
-  wire                           regs_hit_live;
-  wire                           regs_hit_tap_cnt;
-  wire                           regs_hit_hi;
-  wire                           regs_hit_cnt;
-  wire                           regs_hit_levels;
-  wire                           regs_hit_maxclr;
-  wire                           regs_hit_band;
-  wire                           regs_hit_tap_cfg;
-  wire                           regs_mapped;
-  wire [           BEA_CH_W-1:0] regs_perch_idx;
-  wire                           regs_band_value;  // ENERGY, AVG or MAX (read-only)
-  wire                           regs_err_unmapped;
-  wire                           regs_err_read_only;
-  wire                           regs_err_locked;
-  wire                           regs_err_range;
-  wire                           regs_err;
-  wire                           regs_wr;
-  wire                           regs_rd_judged;
+  wire                              regs_setup;
+  wire                              regs_access;
+  wire    [            REGS_DW-1:0] regs_wmask;
+  wire                              regs_aligned;
+  wire                              regs_hit_id;
+  wire                              regs_hit_ctrl;
+  wire                              regs_hit_tap_base;
+  wire                              regs_hit_tap_stride;
+  wire                              regs_hit_tap_chans;
+  wire                              regs_hit_status;
+  wire                              regs_hit_irq_en;
+  wire                              regs_hit_live;
+  wire                              regs_hit_tap_cnt;
+  wire                              regs_hit_hi;
+  wire                              regs_hit_cnt;
+  wire                              regs_hit_levels;
+  wire                              regs_hit_maxclr;
+  wire                              regs_hit_band;
+  wire                              regs_hit_tap_cfg;
+  wire                              regs_mapped;
+  wire    [           BEA_CH_W-1:0] regs_perch_idx;
+  wire    [            BEA_NCH-1:0] regs_perch_sel;
+  wire                              regs_band_is_cfg;
+  reg     [           REGS_H_N-1:0] regs_hit_q;  // decoded address flags, REGS_H_*
+  reg     [            BEA_NCH-1:0] regs_perch_oh_q;  // channel of a per-channel register, one-hot
+  reg                               regs_busy_q;  // access phase of a transfer
+  integer                           perch;
+  wire                              regs_band_value;  // ENERGY, AVG or MAX (read-only)
+  wire                              regs_err_unmapped;
+  wire                              regs_err_read_only;
+  wire                              regs_err_locked;
+  wire                              regs_err_range;
+  wire                              regs_err;
+  wire                              regs_wr;
+  wire                              regs_rd_judged;
   // ---------------------------------------------------------------- words
-  wire [            REGS_DW-1:0] regs_ctrl_w;
-  wire [            REGS_DW-1:0] regs_tap_base_w;
-  wire [            REGS_DW-1:0] regs_tap_stride_w;
-  wire [            REGS_DW-1:0] regs_tap_chans_w;
-  wire [            REGS_DW-1:0] regs_status_w;
-  wire [            REGS_DW-1:0] regs_irq_en_w;
-  wire [            REGS_DW-1:0] regs_live_w;
-  wire [            REGS_DW-1:0] regs_tap_cnt_w;
-  wire [            REGS_DW-1:0] regs_hi_w;
-  wire [            REGS_DW-1:0] regs_cnt_w;
-  wire [            REGS_DW-1:0] regs_levels_w;
-  wire [            BEA_E_W-1:0] regs_value;  // ENERGY, AVG or MAX as read (0 unless PRIMED)
-  wire [            REGS_DW-1:0] regs_band_w;
-  wire [            REGS_DW-1:0] regs_rd_word;
+  wire    [            REGS_DW-1:0] regs_ctrl_w;
+  wire    [            REGS_DW-1:0] regs_tap_base_w;
+  wire    [            REGS_DW-1:0] regs_tap_stride_w;
+  wire    [            REGS_DW-1:0] regs_tap_chans_w;
+  wire    [            REGS_DW-1:0] regs_status_w;
+  wire    [            REGS_DW-1:0] regs_irq_en_w;
+  wire    [            REGS_DW-1:0] regs_live_w;
+  wire    [            REGS_DW-1:0] regs_tap_cnt_w;
+  wire    [            REGS_DW-1:0] regs_hi_w;
+  reg     [            REGS_DW-1:0] regs_cnt_w;
+  reg     [            REGS_DW-1:0] regs_levels_w;
+  wire    [            BEA_E_W-1:0] regs_value;  // ENERGY, AVG or MAX as read (0 unless PRIMED)
+  wire    [            REGS_DW-1:0] regs_band_w;
+  wire    [            REGS_DW-1:0] regs_rd_word;
   // verilator lint_off UNUSEDSIGNAL
   // reserved bits of a merged word are not stored
-  wire [            REGS_DW-1:0] regs_w1c;
-  wire [            REGS_DW-1:0] regs_ctrl_new;
-  wire [            REGS_DW-1:0] regs_tap_base_new;
-  wire [            REGS_DW-1:0] regs_tap_stride_new;
-  wire [            REGS_DW-1:0] regs_tap_chans_new;
-  wire [            REGS_DW-1:0] regs_irq_en_new;
+  wire    [            REGS_DW-1:0] regs_w1c;
+  wire    [            REGS_DW-1:0] regs_ctrl_new;
+  wire    [            REGS_DW-1:0] regs_tap_base_new;
+  wire    [            REGS_DW-1:0] regs_tap_stride_new;
+  wire    [            REGS_DW-1:0] regs_tap_chans_new;
+  wire    [            REGS_DW-1:0] regs_irq_en_new;
   // verilator lint_on UNUSEDSIGNAL
   // verilator lint_off UNUSEDSIGNAL
   // only the debounce counts of a merged BAND word are range-checked
-  wire [            REGS_DW-1:0] regs_band_new;
+  wire    [            REGS_DW-1:0] regs_band_new;
   // verilator lint_on UNUSEDSIGNAL
-  reg  [            REGS_DW-1:0] regs_old_q;  // band word read in the first access cycle
-  wire [           BEA_ST_W-1:0] regs_status_set;
-  wire [            BEA_NCH-1:0] regs_bad_set;
+  reg     [            REGS_DW-1:0] regs_old_q;  // band word read in the first access cycle
+  wire    [           BEA_ST_W-1:0] regs_status_set;
+  wire    [            BEA_NCH-1:0] regs_bad_set;
 
   // A transfer is a setup cycle and two access cycles: the first (PREADY 0) decodes the
   // address registered at the end of setup, the second (PREADY 1) ends the transfer.
@@ -158,32 +182,34 @@ module bea_regs (
     {8{regs_strb_q[3]}}, {8{regs_strb_q[2]}}, {8{regs_strb_q[1]}}, {8{regs_strb_q[0]}}
   };
 
-  assign regs_aligned = (regs_addr_q[1:0] == 2'b00);
-  assign regs_hit_id = (regs_addr_q == BEA_A_ID);
-  assign regs_hit_ctrl = (regs_addr_q == BEA_A_CTRL);
-  assign regs_hit_tap_base = (regs_addr_q == BEA_A_TAP_BASE);
-  assign regs_hit_tap_stride = (regs_addr_q == BEA_A_TAP_STRIDE);
-  assign regs_hit_tap_chans = (regs_addr_q == BEA_A_TAP_CHANS);
-  assign regs_hit_status = (regs_addr_q == BEA_A_STATUS);
-  assign regs_hit_irq_en = (regs_addr_q == BEA_A_IRQ_EN);
-  assign regs_hit_live = (regs_addr_q == BEA_A_LIVE);
-  assign regs_hit_tap_cnt = (regs_addr_q == BEA_A_TAP_CNT);
-  assign regs_hit_hi = (regs_addr_q == BEA_A_HI);
-  // The per-channel groups and band blocks start at multiples of their size, so the channel,
-  // band and register numbers are address bits.
-  assign regs_hit_cnt = (regs_addr_q[11:5] == REGS_PERCH_CNT);
-  assign regs_hit_levels = (regs_addr_q[11:5] == REGS_PERCH_LEVELS);
-  assign regs_hit_maxclr = (regs_addr_q[11:5] == REGS_PERCH_MAXCLR);
-  assign regs_hit_band = regs_addr_q[11];
+  // The address is decoded at the end of setup into flags (REGS_H_*); in the access phase each
+  // flag is used through a gate with regs_busy_q, never as a flop driving the read and write
+  // muxes directly.
+  assign regs_aligned = regs_busy_q && regs_hit_q[REGS_H_ALIGNED];
+  assign regs_hit_id = regs_busy_q && regs_hit_q[REGS_H_ID];
+  assign regs_hit_ctrl = regs_busy_q && regs_hit_q[REGS_H_CTRL];
+  assign regs_hit_tap_base = regs_busy_q && regs_hit_q[REGS_H_TAP_BASE];
+  assign regs_hit_tap_stride = regs_busy_q && regs_hit_q[REGS_H_TAP_STRIDE];
+  assign regs_hit_tap_chans = regs_busy_q && regs_hit_q[REGS_H_TAP_CHANS];
+  assign regs_hit_status = regs_busy_q && regs_hit_q[REGS_H_STATUS];
+  assign regs_hit_irq_en = regs_busy_q && regs_hit_q[REGS_H_IRQ_EN];
+  assign regs_hit_live = regs_busy_q && regs_hit_q[REGS_H_LIVE];
+  assign regs_hit_tap_cnt = regs_busy_q && regs_hit_q[REGS_H_TAP_CNT];
+  assign regs_hit_hi = regs_busy_q && regs_hit_q[REGS_H_HI];
+  assign regs_hit_cnt = regs_busy_q && regs_hit_q[REGS_H_CNT];
+  assign regs_hit_levels = regs_busy_q && regs_hit_q[REGS_H_LEVELS];
+  assign regs_hit_maxclr = regs_busy_q && regs_hit_q[REGS_H_MAXCLR];
+  assign regs_hit_band = regs_busy_q && regs_hit_q[REGS_H_BAND];
+  assign regs_band_value = regs_busy_q && regs_hit_q[REGS_H_VALUE];
+  assign regs_band_is_cfg = regs_busy_q && regs_hit_q[REGS_H_BAND_CFG];
   assign regs_hit_tap_cfg = regs_hit_tap_base || regs_hit_tap_stride || regs_hit_tap_chans;
   assign regs_mapped = regs_hit_id || regs_hit_ctrl || regs_hit_tap_cfg || regs_hit_status
       || regs_hit_irq_en || regs_hit_live || regs_hit_tap_cnt || regs_hit_hi || regs_hit_cnt
       || regs_hit_levels || regs_hit_maxclr || regs_hit_band;
   assign regs_perch_idx = regs_addr_q[4:2];
+  assign regs_perch_sel = {BEA_NCH{regs_busy_q}} & regs_perch_oh_q;
   assign regs_band_chan = regs_addr_q[10:8];
   assign regs_band_idx = regs_addr_q[7:5];
-  assign regs_band_reg = regs_addr_q[4:2];
-  assign regs_band_value = (regs_band_reg >= BEA_R_ENERGY);
 
   // Range checks look at the fields as they would be after the write (unstrobed lanes kept).
   assign regs_tap_chans_new = (regs_tap_chans_w & ~regs_wmask) | (regs_wdata_q & regs_wmask);
@@ -197,7 +223,7 @@ module bea_regs (
   assign regs_err_range = regs_write_q && ((regs_hit_tap_chans
       && ((regs_tap_chans_new[BEA_CHANS_W-1:0] == {BEA_CHANS_W{1'b0}})
       || (regs_tap_chans_new[BEA_CHANS_W-1:0] > REGS_CHANS_MAX)))
-      || (regs_hit_band && (regs_band_reg == BEA_R_BAND)
+      || (regs_band_is_cfg
       && ((regs_band_new[BEA_F_W_NSET_LSB+:BEA_DEB_W] == REGS_DEB_ZERO)
       || (regs_band_new[BEA_F_W_NCLR_LSB+:BEA_DEB_W] == REGS_DEB_ZERO)
       || (regs_band_new[BEA_F_A_NSET_LSB+:BEA_DEB_W] == REGS_DEB_ZERO)
@@ -225,17 +251,20 @@ module bea_regs (
       | ({{REGS_DW - BEA_F_CNT_OVERLAP_W{1'b0}}, regs_overlap_cnt_q} << BEA_F_CNT_OVERLAP_LSB)
       | ({{REGS_DW - BEA_F_CNT_STRAY_W{1'b0}}, regs_stray_cnt_q} << BEA_F_CNT_STRAY_LSB);
   assign regs_hi_w = {{REGS_DW - BEA_HI_W{1'b0}}, regs_hi_q};
-  assign regs_cnt_w = ({{REGS_DW - BEA_CNT_W{1'b0}},
-      regs_frames_q[regs_perch_idx*BEA_CNT_W+:BEA_CNT_W]} << BEA_F_CNT_FRAMES_LSB)
-      | ({{REGS_DW - BEA_CNT_W{1'b0}}, regs_bad_q[regs_perch_idx*BEA_CNT_W+:BEA_CNT_W]}
-         << BEA_F_CNT_BAD_LSB);
-  assign regs_levels_w = ({{REGS_DW - BEA_NBAND{1'b0}},
-      lvl_warn_q[regs_perch_idx*BEA_NBAND+:BEA_NBAND]} << BEA_F_LIVE_WARN_LSB)
-      | ({{REGS_DW - BEA_NBAND{1'b0}}, lvl_alarm_q[regs_perch_idx*BEA_NBAND+:BEA_NBAND]}
-         << BEA_F_LIVE_ALARM_LSB);
+  always @(*) begin
+    regs_cnt_w = REGS_ZERO;
+    regs_levels_w = REGS_ZERO;
+    for (perch = 0; perch < BEA_NCH; perch = perch + 1) begin
+      regs_cnt_w = regs_cnt_w | ({REGS_DW{regs_perch_sel[perch]}}
+          & {regs_bad_q[perch*BEA_CNT_W+:BEA_CNT_W], regs_frames_q[perch*BEA_CNT_W+:BEA_CNT_W]});
+      regs_levels_w = regs_levels_w | ({REGS_DW{regs_perch_sel[perch]}}
+          & {{REGS_DW - 2 * BEA_NBAND{1'b0}}, lvl_alarm_q[perch*BEA_NBAND+:BEA_NBAND],
+             lvl_warn_q[perch*BEA_NBAND+:BEA_NBAND]});
+    end
+  end
 
   // ENERGY, AVG and MAX read 0 until PRIMED, MAX also while its clear is pending.
-  assign regs_value = (avg_primed_q[regs_band_chan] && !((regs_band_reg == BEA_R_MAX)
+  assign regs_value = (avg_primed_q[regs_band_chan] && !((regs_mem_reg_q == BEA_R_MAX)
       && avg_clr_q[{regs_band_chan, regs_band_idx}])) ? mem_apb_rd_data : {BEA_E_W{1'b0}};
   assign regs_band_w = regs_band_value ? regs_value[REGS_DW-1:0] : mem_apb_rd_data[REGS_DW-1:0];
 
@@ -277,18 +306,42 @@ module bea_regs (
   integer word;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      regs_addr_q     <= {BEA_APB_AW{1'b0}};
+      regs_addr_q     <= {BEA_APB_AW - 3{1'b0}};
       regs_write_q    <= 1'b0;
       regs_wdata_q    <= REGS_ZERO;
       regs_strb_q     <= 4'd0;
       regs_mem_word_q <= {BEA_NBANDS_ALL{1'b0}};
       regs_mem_reg_q  <= {BEA_A_REG_W{1'b0}};
+      regs_hit_q      <= {REGS_H_N{1'b0}};
+      regs_perch_oh_q <= {BEA_NCH{1'b0}};
     end else if (regs_setup) begin
-      regs_addr_q    <= PADDR;
+      regs_addr_q    <= PADDR[BEA_APB_AW-2:2];
       regs_write_q   <= PWRITE;
       regs_wdata_q   <= PWDATA;
       regs_strb_q    <= PSTRB;
       regs_mem_reg_q <= PADDR[BEA_A_REG_W+1:2];
+      regs_hit_q[REGS_H_ALIGNED] <= (PADDR[1:0] == 2'b00);
+      regs_hit_q[REGS_H_ID] <= (PADDR == BEA_A_ID);
+      regs_hit_q[REGS_H_CTRL] <= (PADDR == BEA_A_CTRL);
+      regs_hit_q[REGS_H_TAP_BASE] <= (PADDR == BEA_A_TAP_BASE);
+      regs_hit_q[REGS_H_TAP_STRIDE] <= (PADDR == BEA_A_TAP_STRIDE);
+      regs_hit_q[REGS_H_TAP_CHANS] <= (PADDR == BEA_A_TAP_CHANS);
+      regs_hit_q[REGS_H_STATUS] <= (PADDR == BEA_A_STATUS);
+      regs_hit_q[REGS_H_IRQ_EN] <= (PADDR == BEA_A_IRQ_EN);
+      regs_hit_q[REGS_H_LIVE] <= (PADDR == BEA_A_LIVE);
+      regs_hit_q[REGS_H_TAP_CNT] <= (PADDR == BEA_A_TAP_CNT);
+      regs_hit_q[REGS_H_HI] <= (PADDR == BEA_A_HI);
+      // The per-channel groups and band blocks start at multiples of their size, so the
+      // channel, band and register numbers are address bits.
+      regs_hit_q[REGS_H_CNT] <= (PADDR[11:5] == REGS_PERCH_CNT);
+      regs_hit_q[REGS_H_LEVELS] <= (PADDR[11:5] == REGS_PERCH_LEVELS);
+      regs_hit_q[REGS_H_MAXCLR] <= (PADDR[11:5] == REGS_PERCH_MAXCLR);
+      regs_hit_q[REGS_H_BAND] <= PADDR[BEA_APB_AW-1];
+      regs_hit_q[REGS_H_VALUE] <= PADDR[BEA_APB_AW-1] && (PADDR[4:2] >= BEA_R_ENERGY);
+      regs_hit_q[REGS_H_BAND_CFG] <= PADDR[BEA_APB_AW-1] && (PADDR[4:2] == BEA_R_BAND);
+      for (perch = 0; perch < BEA_NCH; perch = perch + 1) begin
+        regs_perch_oh_q[perch] <= (PADDR[4:2] == perch[BEA_CH_W-1:0]);
+      end
       for (word = 0; word < BEA_NBANDS_ALL; word = word + 1) begin
         regs_mem_word_q[word] <= PADDR[BEA_APB_AW-1] && (PADDR[10:5] == word[5:0]);
       end
@@ -301,12 +354,15 @@ module bea_regs (
       regs_pslverr_q <= 1'b0;
       regs_ready_q   <= 1'b0;
       regs_wr_go_q   <= 1'b0;
+      regs_busy_q    <= 1'b0;
       regs_hi_q      <= {BEA_HI_W{1'b0}};
       regs_old_q     <= REGS_ZERO;
     end else begin
       regs_prdata_q  <= regs_rd_judged ? regs_rd_word : REGS_ZERO;
       regs_pslverr_q <= regs_access && regs_err;
       regs_ready_q   <= regs_access;
+      // busy from the end of setup to the end of the access phase
+      regs_busy_q    <= regs_setup || (regs_busy_q && !regs_ready_q);
       regs_wr_go_q   <= regs_access && regs_write_q && !regs_err;
       if (regs_access) begin
         regs_old_q <= mem_apb_rd_data[REGS_DW-1:0];
@@ -360,7 +416,7 @@ module bea_regs (
       wire regs_cnt_clr;
       assign regs_dec_ch = lvl_dec_valid_q && (lvl_dec_chan_q == ch);
       assign regs_bad_set[ch] = regs_dec_ch && lvl_dec_bad_q;
-      assign regs_cnt_clr = regs_wr && regs_hit_cnt && (regs_perch_idx == ch);
+      assign regs_cnt_clr = regs_wr && regs_hit_cnt && regs_perch_sel[ch];
       // A count at the edge of the clearing write counts after the clear.
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
