@@ -674,12 +674,36 @@ Outputs: PRDATA, PREADY, PSLVERR, ``regs_irq_q`` (pin ``bea_irq``), the ``regs_m
 ``regs_tap_stride[26]``, ``regs_tap_chans[4]``.
 
 Sticky WARN and ALARM set on the rise of ``lvl_pin_*_q`` (a flop of the previous value);
-BAD and the counters on ``lvl_dec_valid_q``.
+BAD and the counters on ``lvl_dec_valid_q``. The end of setup registers the address decoded
+into flags (``regs_hit_q``, used in the access phase through a gate with the access-phase flag
+``regs_busy_q``) and the one-hot band word; the first access cycle registers the old word of a
+band register (``regs_old_q``), which the write in the second access cycle merges with the
+strobed lanes.
 
-11. Verification
-================
+11. Verification and implementation figures
+============================================
 
-Written from this specification by the verification side (model, unit tests, top tests,
-proofs); see the band-energy alarm test plan. The design side ran lint, the elaboration checks
-and the pre-placement synthesis and timing of ``bea_top`` (``make lint-bea``, ``make elab-bea``,
-``make bea-sta``).
+The model, the unit and top tests and the proofs are written from this specification by the
+verification side; see the band-energy alarm test plan. The design side ran, on the RTL of this
+release:
+
+=====================  ========================================================================
+make target            result
+=====================  ========================================================================
+``lint-bea``           Verilator -Wall and slang -Wextra clean (the shared waivers only)
+``elab-bea``           hierarchy, proc, check -assert, no latch or SR cell, no combinational
+                       loop; 116,799 generic cells, flat
+``bea-synth``          stock flow synthesis of ``bea_top``: 244,131 cells (133,112 buffers,
+                       22,491 flops), 2,972,315 um2
+``bea-sta``            slow corner, data pins, before placement: worst setup slack +0.968 ns at
+                       12.5 ns (``avg_wr_good_q`` to ``avg_clr_q``), worst hold slack +0.038 ns
+=====================  ========================================================================
+
+About 16,000 of the flops are the storage of section 6 and most of the other cells are its read
+ports and the synthesis's buffer chains on the select nets; SRAM macros would shrink the area
+(section 6 gives the reasons for flops). Timing before placement holds only because every
+select with a large fanout is a gate output (10.7): the flow's synthesis does not buffer flop
+outputs, and it merges replicated flops. A designer's smoke bench (not part of the repository)
+checked one stream and one tap spectrum per path, the averaging, max-hold, a SLVERR burst, an
+outside and an overlapping burst, a stray B, an early last and back-to-back bursts of all
+channels; it is not a test of record.
