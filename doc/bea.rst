@@ -683,9 +683,8 @@ strobed lanes.
 11. Verification and implementation figures
 ============================================
 
-The model, the unit and top tests and the proofs are written from this specification by the
-verification side; see the band-energy alarm test plan. The design side ran, on the RTL of this
-release:
+The model, the unit and top tests and the proofs are written from this specification,
+independently of the RTL; see the band-energy alarm test plan. On the RTL itself these were run:
 
 =====================  ========================================================================
 make target            result
@@ -703,7 +702,6 @@ About 16,000 of the flops are the storage of section 6 and most of the other cel
 ports and the synthesis's buffer chains on the select nets; SRAM macros would shrink the area
 (section 6 gives the reasons for flops). Timing before placement holds only because every
 select with a large fanout is a gate output (10.7): the flow's synthesis does not buffer flop
-outputs, and it merges replicated flops. A designer's smoke bench (not part of the repository)
-checked one stream and one tap spectrum per path, the averaging, max-hold, a SLVERR burst, an
+outputs, and it merges replicated flops. A smoke bench outside the repository checked one stream and one tap spectrum per path, the averaging, max-hold, a SLVERR burst, an
 outside and an overlapping burst, a stray B, an early last and back-to-back bursts of all
 channels; it is not a test of record.
