@@ -702,6 +702,7 @@ About 16,000 of the flops are the storage of section 6 and most of the other cel
 ports and the synthesis's buffer chains on the select nets; SRAM macros would shrink the area
 (section 6 gives the reasons for flops). Timing before placement holds only because every
 select with a large fanout is a gate output (10.7): the flow's synthesis does not buffer flop
-outputs, and it merges replicated flops. A smoke bench outside the repository checked one stream and one tap spectrum per path, the averaging, max-hold, a SLVERR burst, an
-outside and an overlapping burst, a stray B, an early last and back-to-back bursts of all
-channels; it is not a test of record.
+outputs, and it merges replicated flops. A smoke bench outside the repository checked one
+stream and one tap spectrum per path, the averaging, max-hold, a SLVERR burst, an outside and
+an overlapping burst, a stray B, an early last and back-to-back bursts of all channels; it is
+not a test of record.
