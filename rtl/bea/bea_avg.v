@@ -133,16 +133,19 @@ module bea_avg (
       avg_wr_row_q    <= {AVG_ROWS{1'b0}};
       avg_wr_good_q   <= 1'b0;
     end else begin
-      avg_valid_a1_q  <= top_frm_valid;
-      avg_chan_a1_q   <= top_frm_chan;
-      avg_bad_a1_q    <= top_frm_bad;
+      avg_valid_a1_q <= top_frm_valid;
+      avg_chan_a1_q <= top_frm_chan;
+      avg_bad_a1_q <= top_frm_bad;
       avg_primed_a1_q <= avg_primed_now;
-      avg_e_a1_q      <= top_frm_energy;
-      avg_old_a1_q    <= mem_avg_row;
-      avg_max_a1_q    <= avg_max_new;
-      avg_diff_a1_q   <= avg_diff;
-      avg_shift_a1_q  <= avg_shift;
-      avg_clr_a1_q    <= avg_clr_now;
+      avg_e_a1_q <= top_frm_energy;
+      avg_old_a1_q <= mem_avg_row;
+      avg_max_a1_q <= avg_max_new;
+      avg_diff_a1_q <= avg_diff;
+      avg_shift_a1_q <= avg_shift;
+      // A clear written in this same cycle (edge U - 1) stays pending for the next spectrum,
+      // although this one takes the earlier clear of the band.
+      avg_clr_a1_q    <= avg_clr_now & ~((regs_maxclr_wr && (regs_maxclr_chan == top_frm_chan))
+          ? regs_maxclr_mask : {AVG_NB{1'b0}});
       // Bad spectra write no row.
       for (wr_row = 0; wr_row < AVG_ROWS; wr_row = wr_row + 1) begin
         avg_wr_row_q[wr_row] <= (top_frm_chan == wr_row[BEA_CH_W-1:0]);
