@@ -168,7 +168,8 @@ of the spectrum is the first bin's ``bea_in_chan``. A bin is a *protocol error* 
 * its ``bea_in_chan`` differs from the spectrum's channel (p >= 1).
 
 A spectrum is bad if any of its bins has ``bea_in_bad`` = 1 or is a protocol error. A protocol
-error also sets the sticky STATUS.SEQ (edge *h* + 1). Bins at positions 32 and over are not
+error also sets the sticky STATUS.SEQ (edge *h* + 1), whether the spectrum is processed or
+dropped (4.1). Bins at positions 32 and over are not
 summed. Bin positions, not the index field, place a bin into bands.
 
 ``bea_in`` forms pairs: the bin at an odd position p is summed together with the one at p - 1,
@@ -297,7 +298,9 @@ gives its counters and its decision strobe). While PRIMED[c] = 0, ENERGY, AVG an
 A MAXCLR write (bit b of channel c) ending at edge *w* makes MAX of that band read 0 from *w*
 until the update of the next good spectrum, which then stores ``MAX = E``: exactly, a spectrum
 with update edge U (section 7) takes the clear when ``w <= U - 2``; a clear at ``U - 1`` or
-``U`` acts on the following spectrum. Reset (``rst_n``) clears every control flop: settings
+``U`` acts on the following spectrum, also when this one takes an earlier clear of the band.
+A clear stays pending while EN = 0 and is taken by the first good spectrum after EN rises
+(which stores ``MAX = E`` in any case, PRIMED being 0). Reset (``rst_n``) clears every control flop: settings
 to their reset values, PRIMED, levels, pins, counters, status, the stream's position and the
 tap's burst bookkeeping; a spectrum cut by reset is lost (the stream's next bins start at
 position 0, so the rest of a cut spectrum is a protocol error; a burst cut by reset ends with a
