@@ -694,11 +694,13 @@ make target            result
 =====================  ========================================================================
 ``lint-bea``           Verilator -Wall and slang -Wextra clean (the shared waivers only)
 ``elab-bea``           hierarchy, proc, check -assert, no latch or SR cell, no combinational
-                       loop; 116,799 generic cells, flat
-``bea-synth``          stock flow synthesis of ``bea_top``: 244,131 cells (133,112 buffers,
-                       22,491 flops), 2,972,315 um2
-``bea-sta``            slow corner, data pins, before placement: worst setup slack +0.968 ns at
-                       12.5 ns (``avg_wr_good_q`` to ``avg_clr_q``), worst hold slack +0.038 ns
+                       loop; 116,767 generic cells, flat
+``bea-synth``          stock flow synthesis of ``bea_top``: 242,704 cells (132,399 buffers,
+                       22,491 flops), 2,960,413 um2
+``bea-sta``            slow corner, data pins, before placement: worst setup slack +0.285 ns at
+                       12.5 ns (``regs_addr_q`` to the write strobe flop of ``bea_regs``),
+                       worst hold slack +0.038 ns; the margin moved between +0.29 and +0.97 ns
+                       over the last two syntheses of near-identical RTL
 =====================  ========================================================================
 
 About 16,000 of the flops are the storage of section 6 and most of the other cells are its read
