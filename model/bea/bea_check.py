@@ -1,0 +1,273 @@
+"""Scoreboard of the bea top-level and system tests: a bench's run record against the model.
+
+Usage: python3 model/bea/bea_check.py RECORD [--test NAME] [--expect KEY>=N | KEY<=N ...]
+       [--engine CASE_DIR]
+
+RECORD lines (tb/bea/top/tb_bea_top.sv and tb/sys/tb_sys.sv write them; edges count rising clk
+edges, "after e" is a flop's value from edge e on):
+  S h ch idx bin last bad          stream bin handshake at edge h (bin hex)
+  AO o addr len size burst id      a burst opens: first AWVALID cycle ends at o (addr hex)
+  WB w data strb last              W handshake at w (data hex)
+  B b resp id                      B handshake at b
+  W a addr wdata strb err          APB write, access phase ends at a (hex)
+  R a addr rdata err               APB read, access phase ends at a (hex)
+  DV e ch bad                      bea_dec_valid high after e
+  O e warn alarm irq ready         outputs after e (hex pins), written when one changes
+  X e                              rst_n asserted after e
+  Y e                              reset over: the block runs from e on
+  EW b addr w0 .. w15              system test: an engine spectrum write, B at b (hex words)
+  E e                              end of the run
+Every decision strobe, pin, bea_irq and bea_in_ready edge and every APB read and PSLVERR is
+compared with model/bea/bea_model.py. With --engine, every spectrum the engine wrote must be
+the engine model's (expect.hex of the case) in the engine's frame order, so that the alarm
+model runs on the engine model's spectra. Prints "TEST PASSED" with the figures, or the first
+mismatches and exits 1.
+"""
+
+import argparse
+import os
+import sys
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, HERE)
+
+import bea_model as m  # noqa: E402
+
+MAX_REPORT = 10
+
+
+class Record:
+    def __init__(self, path):
+        self.events = []
+        self.dv = []
+        self.outs = []  # (e, warn, alarm, irq, ready)
+        self.resets = []  # (X, Y)
+        self.engine_writes = []
+        self.end = None
+        self.counts = {}
+        pending_x = None
+        with open(path) as handle:
+            for number, line in enumerate(handle, 1):
+                f = line.split()
+                if not f:
+                    continue
+                tag = f[0]
+                self.counts[tag] = self.counts.get(tag, 0) + 1
+                try:
+                    if tag == "S":
+                        h = int(f[1])
+                        self.events.append((h, m.PH_INPUT, "bin", (
+                            int(f[2]), int(f[3]), int(f[4], 16), int(f[5]), int(f[6]))))
+                    elif tag == "AO":
+                        self.events.append((int(f[1]), m.PH_INPUT, "open", (
+                            int(f[2], 16), int(f[3]), int(f[4]), int(f[5]), int(f[6]))))
+                    elif tag == "WB":
+                        self.events.append((int(f[1]), m.PH_INPUT, "beat", (
+                            int(f[2], 16), int(f[3]), int(f[4]))))
+                    elif tag == "B":
+                        self.events.append((int(f[1]), m.PH_INPUT, "bresp",
+                                            (int(f[2]), int(f[3]))))
+                    elif tag == "W":
+                        self.events.append((int(f[1]), m.PH_APB, "write", (
+                            int(f[2], 16), int(f[3], 16), int(f[4]), int(f[5]))))
+                    elif tag == "R":
+                        a = int(f[1])
+                        self.events.append((a - 1, m.PH_SAMPLE, "read", (
+                            a, int(f[2], 16), int(f[3], 16), int(f[4]))))
+                    elif tag == "DV":
+                        self.dv.append((int(f[1]), int(f[2]), int(f[3])))
+                    elif tag == "O":
+                        self.outs.append((int(f[1]), int(f[2], 16), int(f[3], 16), int(f[4]),
+                                          int(f[5])))
+                    elif tag == "X":
+                        pending_x = int(f[1])
+                        self.events.append((pending_x, m.PH_PIPE + 1, "reset", None))
+                    elif tag == "Y":
+                        self.resets.append((pending_x, int(f[1])))
+                        self.events.append((int(f[1]), m.PH_PIPE + 1, "release", None))
+                    elif tag == "EW":
+                        self.engine_writes.append((int(f[1]), int(f[2], 16),
+                                                   [int(w, 16) for w in f[3:19]]))
+                    elif tag == "E":
+                        self.end = int(f[1])
+                    else:
+                        raise ValueError("unknown tag")
+                except (ValueError, IndexError) as exc:
+                    raise SystemExit("bea_check: %s:%d: unparsed line %r (%s)"
+                                     % (path, number, line.strip(), exc))
+        if self.end is None:
+            raise SystemExit("bea_check: %s has no end line (the run did not finish)" % path)
+
+
+def value_track(changes, initial=0):
+    """Compresses (edge, value) changes: the value after each edge, only real changes."""
+    after = {}
+    for edge, value in changes:
+        after[edge] = value
+    out, cur = [], initial
+    for edge in sorted(after):
+        if after[edge] != cur:
+            out.append((edge, after[edge]))
+            cur = after[edge]
+    return out
+
+
+def in_masks(edge, masks):
+    return any(lo <= edge <= hi for lo, hi in masks)
+
+
+def compare(rec, blk, errors):
+    # decision strobes
+    want = sorted(blk.decisions)
+    got = sorted(rec.dv)
+    if want != got:
+        wset, gset = set(want), set(got)
+        for item in sorted(wset - gset)[:MAX_REPORT]:
+            errors.append("decision %s (edge D, chan, bad) expected, not seen" % (item,))
+        for item in sorted(gset - wset)[:MAX_REPORT]:
+            errors.append("decision %s seen, not expected" % (item,))
+        if not errors:
+            errors.append("decision strobes differ in count: %d seen, %d expected"
+                          % (len(got), len(want)))
+    # pins, irq, ready
+    names = ("warn", "alarm", "irq", "ready")
+    masks = [(x, y + 1) for x, y in rec.resets]
+    for i, name in enumerate(names):
+        got_changes = value_track([(o[0], o[1 + i]) for o in rec.outs])
+        want_changes = value_track(blk.changes[name])
+        if name == "ready":
+            got_changes = [c for c in got_changes if not in_masks(c[0], masks)]
+            want_changes = [c for c in want_changes if not in_masks(c[0], masks)]
+        if got_changes != want_changes:
+            for j, (g, w) in enumerate(zip(got_changes + [None] * len(want_changes),
+                                           want_changes + [None] * len(got_changes))):
+                if g != w:
+                    errors.append("%s: change %d is %s (edge, value), model %s"
+                                  % (name, j, g, w))
+                    break
+    # APB
+    bad = 0
+    for a, addr, data, err, got, got_err in blk.reads:
+        if data != got or err != got_err:
+            bad += 1
+            if bad <= MAX_REPORT:
+                errors.append("read 0x%03x ending at %d: 0x%08x err %d, model 0x%08x err %d"
+                              % (addr, a, got, got_err, data, err))
+    for a, addr, err, got_err in blk.writes:
+        if err != got_err:
+            bad += 1
+            if bad <= MAX_REPORT:
+                errors.append("write 0x%03x ending at %d: PSLVERR %d, model %d"
+                              % (addr, a, got_err, err))
+
+
+def latencies(rec, blk):
+    """Decision latency measured on the design: for every processed spectrum (end edge X),
+    the design's first strobe of its channel at or after X, minus X."""
+    strobes = sorted(rec.dv)
+    used = set()
+    lat = {"in": [], "tap": []}
+    for spec in sorted(blk.spectra, key=lambda s: s.end):
+        for i, (e, c, bad) in enumerate(strobes):
+            if i not in used and e >= spec.end and c == spec.chan and bad == int(spec.bad):
+                used.add(i)
+                lat[spec.source].append(e - spec.end)
+                break
+    return lat
+
+
+def check_engine(rec, case_dir, errors):
+    """System test: each engine write is the engine model's spectrum of its frame."""
+    info = {}
+    with open(os.path.join(case_dir, "case.txt")) as handle:
+        for line in handle:
+            key, value = line.split()
+            info[key] = value
+    channels, frames = int(info["channels"]), int(info["frames"])
+    with open(os.path.join(case_dir, "expect.hex")) as handle:
+        words = [int(x, 16) for x in handle.read().split()]
+    if len(words) != channels * frames * 16:
+        errors.append("expect.hex has %d words" % len(words))
+        return 0
+    for n, (b, addr, data) in enumerate(rec.engine_writes):
+        c, f = n % channels, (n // channels) % frames
+        want = words[(c * frames + f) * 16:(c * frames + f + 1) * 16]
+        if data != want:
+            errors.append("engine write %d (channel %d frame %d, B at %d) differs from the "
+                          "engine model" % (n, c, f, b))
+            if len(errors) > MAX_REPORT:
+                break
+    return len(rec.engine_writes)
+
+
+def main(argv):
+    ap = argparse.ArgumentParser()
+    ap.add_argument("record")
+    ap.add_argument("--test", default="")
+    ap.add_argument("--expect", action="append", default=[])
+    ap.add_argument("--engine", default=None)
+    args = ap.parse_args(argv[1:])
+    rec = Record(args.record)
+    blk = m.Block()
+    try:
+        blk.run(sorted(rec.events, key=lambda ev: (ev[0], ev[1])), rec.end)
+    except m.ModelError as exc:
+        print("bea_check %s: model cannot decide the run: %s" % (args.test, exc))
+        print("bea_check %s: FAIL" % args.test)
+        return 1
+    errors = []
+    compare(rec, blk, errors)
+    figs = dict(blk.fig)
+    if args.engine:
+        figs["engine_spectra"] = check_engine(rec, args.engine, errors)
+    lat = latencies(rec, blk)
+    figs["decisions"] = len(rec.dv)
+    figs["lat_in_n"] = len(lat["in"])
+    figs["lat_tap_n"] = len(lat["tap"])
+    figs["tap_beats"] = rec.counts.get("WB", 0)
+    figs["bins"] = rec.counts.get("S", 0)
+    figs["apb"] = rec.counts.get("R", 0) + rec.counts.get("W", 0)
+    # every processed spectrum decided at X + 9 (stream) or X + 10 (tap), measured
+    for source, want in (("in", m.d.DEC_LAT_IN), ("tap", m.d.DEC_LAT_TAP)):
+        bad_lat = [x for x in lat[source] if x != want]
+        if bad_lat:
+            errors.append("%s decision latency %s, specified %d" % (source, sorted(set(bad_lat)),
+                                                                     want))
+    if figs["lat_in_n"] + figs["lat_tap_n"] != len(blk.spectra):
+        errors.append("%d processed spectra, %d strobes matched"
+                      % (len(blk.spectra), figs["lat_in_n"] + figs["lat_tap_n"]))
+    for spec in args.expect:
+        for op in (">=", "<="):
+            if op in spec:
+                key, value = spec.split(op)
+                if key not in figs:
+                    errors.append("figure %s unknown" % key)
+                elif op == ">=" and figs[key] < int(value):
+                    errors.append("figure %s = %d, target >= %s" % (key, figs[key], value))
+                elif op == "<=" and figs[key] > int(value):
+                    errors.append("figure %s = %d, target <= %s" % (key, figs[key], value))
+                break
+        else:
+            errors.append("unparsed target %s" % spec)
+    keys = ("decisions", "good", "bad", "dropped", "lat_in_n", "lat_tap_n", "warn_rises",
+            "alarm_rises", "thr_at", "thr_below", "seq_err", "outside", "overlap", "stray",
+            "maxclr_taken", "reads", "writes", "slverr", "resets", "tap_beats", "bins")
+    text = " ".join("%s=%d" % (k, figs[k]) for k in keys)
+    if args.engine:
+        text += " engine_spectra=%d" % figs["engine_spectra"]
+    if errors:
+        for line in errors[:MAX_REPORT * 2]:
+            print("bea_check %s: %s" % (args.test, line))
+        print("bea_check %s: %s" % (args.test, text))
+        print("bea_check %s: FAIL" % args.test)
+        return 1
+    lat_text = ""
+    for source in ("in", "tap"):
+        if lat[source]:
+            lat_text += " latency_%s=%d..%d" % (source, min(lat[source]), max(lat[source]))
+    print("TEST PASSED: %s %s%s" % (args.test, text, lat_text))
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main(sys.argv))
