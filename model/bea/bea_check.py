@@ -225,6 +225,14 @@ def main(argv):
     figs["lat_in_n"] = len(lat["in"])
     figs["lat_tap_n"] = len(lat["tap"])
     figs["tap_beats"] = rec.counts.get("WB", 0)
+    # longest run of W beats on consecutive edges (one beat, two bins, per cycle)
+    run = best = 0
+    prev = None
+    for edge in sorted(ev[0] for ev in rec.events if ev[2] == "beat"):
+        run = run + 1 if prev is not None and edge == prev + 1 else 1
+        best = max(best, run)
+        prev = edge
+    figs["w_run"] = best
     figs["bins"] = rec.counts.get("S", 0)
     figs["apb"] = rec.counts.get("R", 0) + rec.counts.get("W", 0)
     # every processed spectrum decided at X + 9 (stream) or X + 10 (tap), measured
@@ -251,7 +259,8 @@ def main(argv):
             errors.append("unparsed target %s" % spec)
     keys = ("decisions", "good", "bad", "dropped", "lat_in_n", "lat_tap_n", "warn_rises",
             "alarm_rises", "thr_at", "thr_below", "seq_err", "outside", "overlap", "stray",
-            "maxclr_taken", "reads", "writes", "slverr", "resets", "tap_beats", "bins")
+            "maxclr_taken", "reads", "writes", "slverr", "resets", "tap_beats", "w_run", "bins",
+            "bad_in", "bad_tap", "irq_rises")
     text = " ".join("%s=%d" % (k, figs[k]) for k in keys)
     if args.engine:
         text += " engine_spectra=%d" % figs["engine_spectra"]

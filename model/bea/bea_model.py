@@ -91,7 +91,7 @@ class Block:
     def reset(self, edge):
         """rst_n asserted after edge: every control flop clears, in-flight work is lost."""
         self.fig["resets"] += 1
-        self.heap = [ev for ev in self.heap if ev[1] in (PH_INPUT, PH_APB, PH_SAMPLE)
+        self.heap = [ev for ev in self.heap if ev[1] != PH_PIPE
                      and ev[3] != "irq"]
         heapq.heapify(self.heap)
         self._reset_regs()
@@ -447,9 +447,6 @@ class Block:
         if not self.held(spec.chan, first, spec.end, spec.source):
             self.fig["dropped"] += 1
             return
-        self.spectra.append(spec)
-        if spec.bad:
-            self.fig["bad_" + spec.source] += 1
         self.push(upd_edge, PH_PIPE, "update", spec)
         self.push(dec_edge, PH_PIPE, "decide", spec)
         self.push(dec_edge + 1, PH_PIPE, "sticky", spec)
@@ -502,6 +499,9 @@ class Block:
         """Edge D: levels, pins, decision strobe (sections 5.3, 7)."""
         c = spec.chan
         self.decisions.append((dd, c, int(spec.bad)))
+        self.spectra.append(spec)
+        if spec.bad:
+            self.fig["bad_" + spec.source] += 1
         if spec.bad:
             self.fig["bad"] += 1
             return

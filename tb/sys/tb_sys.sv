@@ -326,9 +326,9 @@ module tb_sys;
     fd = $fopen({case_dir, "/case.txt"}, "r");
     if (fd == 0) $fatal(1, "tb_sys: cannot open %s/case.txt", case_dir);
     case_channels = -1;
-    case_frames = -1;
-    case_latency = -1;
-    case_program = "";
+    case_frames   = -1;
+    case_latency  = -1;
+    case_program  = "";
     while (!$feof(
         fd
     )) begin

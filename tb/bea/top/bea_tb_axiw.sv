@@ -1,15 +1,15 @@
 // AXI4 write-channel driver of the bea benches: plays both the engine's write master and the
 // memory slave on AW, W and B, so that the passive tap has a bus to watch. Master side as the
-// engine (engine specification, AXI4 master rules): 16-beat INCR bursts to out_base + c*stride,
-// one burst outstanding, W after AWVALID; slave side: random ready, B latency and error responses.
+// engine (engine specification, AXI4 master rules): 16-beat INCR bursts, one burst outstanding,
+// W after AWVALID; slave side: random ready, B latency and error responses. Bad-input items:
+// other AW fields, beat counts, WLAST and WSTRB faults, B before WLAST, a second AW while one
+// burst is outstanding (overlap, AW only) and a B with no burst (stray).
 `timescale 1ns / 1ps
 module bea_tb_axiw #(
-    parameter integer MAX_BURSTS = 4096
+    parameter integer MAX_BURSTS = 2048
 ) (
     input  logic        clk,
     input  logic        rst_n,
-    input  logic [31:0] tb_cycle,
-    input  logic [31:0] rec_fd,
     output logic [31:0] awaddr,
     output logic [ 7:0] awlen,
     output logic [ 2:0] awsize,
@@ -27,11 +27,21 @@ module bea_tb_axiw #(
     output logic        bvalid,
     output logic        bready
 );
-  // ------------------------------------------------------------ bursts queued by the test
+  localparam integer K_BURST = 0;
+  localparam integer K_OVERLAP = 1;  // AW only, raised while the previous burst is outstanding
+  localparam integer K_STRAY = 2;  // B only
+
+  // ------------------------------------------------------------ items queued by the test
+  integer q_kind[0:MAX_BURSTS-1];
   logic [31:0] q_addr[0:MAX_BURSTS-1];
-  logic [511:0] q_data[0:MAX_BURSTS-1];  // beat i in bits 32i+31:32i
+  logic [15:0] q_attr[0:MAX_BURSTS-1];  // {awid, awburst, awsize, awlen[7:0]} minus 1 bit
+  integer q_beats[0:MAX_BURSTS-1];  // W beats sent
+  integer q_wlast[0:MAX_BURSTS-1];  // beat carrying WLAST (-1: none)
+  integer q_strb_at[0:MAX_BURSTS-1];  // beat with WSTRB 0111 (-1: none)
+  integer q_b_after[0:MAX_BURSTS-1];  // B after this many beats (the rest not sent)
   logic [1:0] q_resp[0:MAX_BURSTS-1];
   logic [3:0] q_bid[0:MAX_BURSTS-1];
+  logic [511:0] q_data[0:MAX_BURSTS-1];  // beat i in bits 32i+31:32i (beats 0..15)
   integer q_count;
   integer q_next;
 
@@ -48,11 +58,9 @@ module bea_tb_axiw #(
   // ------------------------------------------------------------ figures
   integer bursts_done;
   integer beats;
-  integer w_first_cycle;  // first and last W handshake of the run
-  integer w_last_cycle;
 
   // ------------------------------------------------------------ state
-  logic active;  // a burst is between AWVALID and its B handshake
+  logic active;  // an item is between its start and its B handshake
   logic aw_done;
   integer cur;
   integer beat;
@@ -60,6 +68,8 @@ module bea_tb_axiw #(
   integer lag_left;
   integer b_left;
   logic b_sched;
+  logic ov_on;  // the overlap AW of item cur + 1 is raised or done
+  logic ov_b;  // its B is due after the current one
 
   function automatic integer rand_range(input integer lo, input integer hi);
     if (hi <= lo) rand_range = lo;
@@ -70,27 +80,38 @@ module bea_tb_axiw #(
     rand_pct = ($urandom % 100) < pct;
   endfunction
 
-  // Queues one burst: 16 words, its B response and BID.
-  task automatic push(input logic [31:0] addr, input logic [511:0] data, input logic [1:0] resp,
-                      input logic [3:0] id);
-    if (q_count >= MAX_BURSTS) $fatal(1, "bea_tb_axiw: burst queue full");
+  // Queues one item: kind, address, AW fields, beats, WLAST beat, short-strobe beat, beats
+  // before B, B response and BID, data.
+  task automatic push(input integer kind, input logic [31:0] addr, input logic [7:0] len,
+                      input logic [2:0] size, input logic [1:0] burst, input logic [3:0] id,
+                      input integer nbeats, input integer wlast_at, input integer strb_at,
+                      input integer b_after, input logic [1:0] resp, input logic [3:0] b_id,
+                      input logic [511:0] data);
+    if (q_count >= MAX_BURSTS) $fatal(1, "bea_tb_axiw: queue full");
+    q_kind[q_count] = kind;
     q_addr[q_count] = addr;
-    q_data[q_count] = data;
+    q_attr[q_count] = {id[2:0], burst, size, len};
+    if (id[3]) $fatal(1, "bea_tb_axiw: AWID over 7 not supported by the queue");
+    q_beats[q_count] = nbeats;
+    q_wlast[q_count] = wlast_at;
+    q_strb_at[q_count] = strb_at;
+    q_b_after[q_count] = b_after;
     q_resp[q_count] = resp;
-    q_bid[q_count]  = id;
-    q_count         = q_count + 1;
+    q_bid[q_count] = b_id;
+    q_data[q_count] = data;
+    q_count = q_count + 1;
   endtask
 
-  // All queued bursts have completed (B handshaken).
+  // An engine burst: 16 beats, WLAST on 15, B after the last beat.
+  task automatic push_engine(input logic [31:0] addr, input logic [511:0] data,
+                             input logic [1:0] resp);
+    push(K_BURST, addr, 8'd15, 3'd2, 2'd1, 4'd0, 16, 15, -1, 16, resp, 4'd0, data);
+  endtask
+
   function automatic logic idle();
     idle = !active && q_next >= q_count;
   endfunction
 
-  task automatic flush();
-    q_count = q_next;
-  endtask
-
-  // Fastest engine-like timing: every ready high, no gaps, B in the cycle after the last beat.
   task automatic set_fast();
     aw_gap_max  = 0;
     w_lag_max   = 1;
@@ -99,6 +120,7 @@ module bea_tb_axiw #(
     wready_pct  = 100;
     bready_pct  = 100;
     b_lat_max   = 0;
+    w_early     = 1'b0;
   endtask
 
   initial begin
@@ -109,17 +131,24 @@ module bea_tb_axiw #(
     q_next = 0;
     bursts_done = 0;
     beats = 0;
-    w_first_cycle = -1;
-    w_last_cycle = -1;
-    w_early = 1'b0;
+    active = 1'b0;
     set_fast();
   end
 
   task automatic present_beat();
     wvalid <= 1'b1;
-    wdata  <= q_data[cur][32*beat+:32];
-    wstrb  <= 4'hF;
-    wlast  <= (beat == 15);
+    wdata  <= (beat < 16) ? q_data[cur][32*beat+:32] : {beat[15:0], beat[15:0]};
+    wstrb  <= (beat == q_strb_at[cur]) ? 4'h7 : 4'hF;
+    wlast  <= (beat == q_wlast[cur]);
+  endtask
+
+  task automatic raise_aw(input integer item);
+    awaddr  <= q_addr[item];
+    awlen   <= q_attr[item][7:0];
+    awsize  <= q_attr[item][10:8];
+    awburst <= q_attr[item][12:11];
+    awid    <= {1'b0, q_attr[item][15:13]};
+    awvalid <= 1'b1;
   endtask
 
   always @(posedge clk or negedge rst_n) begin : drive
@@ -143,40 +172,47 @@ module bea_tb_axiw #(
       bid     <= 4'd0;
       bvalid  <= 1'b0;
       bready  <= 1'b0;
-      // a burst cut by reset is dropped: the next one starts clean
-      if (active) q_next = cur + 1;
+      // an item cut by reset is dropped (with its overlap partner)
+      if (active) q_next = cur + (ov_on ? 2 : 1);
       active   = 1'b0;
       aw_done  = 1'b0;
       b_sched  = 1'b0;
+      ov_on    = 1'b0;
+      ov_b     = 1'b0;
       gap_left = 0;
     end else begin
       aw_hs = awvalid && awready;
       w_hs  = wvalid && wready;
       b_hs  = bvalid && bready;
       if (aw_hs) begin
-        aw_done = 1'b1;
         awvalid <= 1'b0;
-        if (rec_fd != 0) $fdisplay(rec_fd, "AW %0d %08h", tb_cycle, awaddr);
+        if (!aw_done) aw_done = 1'b1;
       end
       if (w_hs) begin
-        if (rec_fd != 0) $fdisplay(rec_fd, "WB %0d %0d %08h %0d", tb_cycle, beat, wdata, wlast);
         beats = beats + 1;
-        if (w_first_cycle < 0) w_first_cycle = tb_cycle;
-        w_last_cycle = tb_cycle;
-        beat = beat + 1;
+        beat  = beat + 1;
         wvalid <= 1'b0;
-        if (beat < 16) gap_left = rand_pct(w_gap_pct) ? rand_range(1, 3) : 0;
+        gap_left = (rand_pct(w_gap_pct)) ? rand_range(1, 3) : 0;
       end
       if (b_hs) begin
-        if (rec_fd != 0) $fdisplay(rec_fd, "B %0d %0d %0d", tb_cycle, bresp, bid);
         bvalid <= 1'b0;
-        active = 1'b0;
         b_sched = 1'b0;
-        bursts_done = bursts_done + 1;
-        q_next = cur + 1;
-        gap_left = rand_range(0, aw_gap_max);
+        if (ov_b) begin
+          ov_b = 1'b0;
+        end else if (ov_on) begin
+          ov_b = 1'b1;  // the overlap's B follows
+          b_sched = 1'b1;
+          b_left = rand_range(0, b_lat_max);
+        end
+        if (!ov_b) begin
+          active = 1'b0;
+          bursts_done = bursts_done + 1;
+          q_next = cur + (ov_on ? 2 : 1);
+          ov_on = 1'b0;
+          gap_left = rand_range(0, aw_gap_max);
+        end
       end
-      // master: the next burst after the previous B (one outstanding)
+      // master: the next item after the previous B (one outstanding)
       if (!active && q_next < q_count) begin
         if (gap_left > 0) begin
           gap_left = gap_left - 1;
@@ -186,29 +222,39 @@ module bea_tb_axiw #(
           cur     = q_next;
           beat    = 0;
           b_sched = 1'b0;
-          awaddr  <= q_addr[cur];
-          awlen   <= 8'd15;
-          awsize  <= 3'd2;
-          awburst <= 2'd1;
-          awid    <= 4'd0;
-          awvalid <= 1'b1;
-          // the first W beat one or more cycles after AWVALID (w_early: possibly with it)
-          lag_left = rand_range(0, w_lag_max - 1);
-          gap_left = 0;
-          if (w_early && lag_left == 0 && rand_pct(50)) present_beat();
+          ov_on   = 1'b0;
+          ov_b    = 1'b0;
+          if (q_kind[cur] == K_STRAY) begin
+            aw_done = 1'b1;
+            beat = 0;
+            b_sched = 1'b1;
+            b_left = rand_range(0, b_lat_max);
+          end else begin
+            raise_aw(cur);
+            // the first W beat one or more cycles after AWVALID (w_early: possibly with it)
+            lag_left = rand_range(0, w_lag_max - 1);
+            gap_left = 0;
+            if (w_early && lag_left == 0 && rand_pct(50)) present_beat();
+          end
         end
-      end else if (active && beat < 16 && (!wvalid || w_hs)) begin
+      end else if (active && q_kind[cur] == K_BURST) begin
+        // overlap: a second AW once the first is through, before its B
+        if (aw_done && !aw_hs && !ov_on && cur + 1 < q_count && q_kind[cur+1] == K_OVERLAP &&
+            !b_hs) begin
+          ov_on = 1'b1;
+          raise_aw(cur + 1);
+        end
         // master: next W beat; the payload holds until WREADY
-        if (lag_left > 0) begin
-          lag_left = lag_left - 1;
-        end else if (gap_left > 0) begin
-          gap_left = gap_left - 1;
-        end else begin
-          present_beat();
+        if (beat < q_b_after[cur] && beat < q_beats[cur] && (!wvalid || w_hs) && !ov_b) begin
+          if (lag_left > 0) lag_left = lag_left - 1;
+          else if (gap_left > 0) gap_left = gap_left - 1;
+          else present_beat();
         end
       end
-      // slave: B after the last beat and the AW
-      if (active && beat == 16 && aw_done && !b_sched) begin
+      // slave: B after the AW (and the overlap's AW) and the burst's beats
+      if (active && !b_sched && !ov_b && aw_done && q_kind[cur] == K_BURST &&
+          (beat >= q_b_after[cur] || beat >= q_beats[cur]) && !(wvalid && !w_hs) &&
+          (!ov_on || (!awvalid || aw_hs))) begin
         b_sched = 1'b1;
         b_left  = rand_range(0, b_lat_max);
       end
@@ -217,8 +263,8 @@ module bea_tb_axiw #(
           b_left = b_left - 1;
         end else begin
           bvalid <= 1'b1;
-          bresp  <= q_resp[cur];
-          bid    <= q_bid[cur];
+          bresp  <= ov_b ? 2'd0 : q_resp[cur];
+          bid    <= ov_b ? 4'd0 : q_bid[cur];
         end
       end
       awready <= rand_pct(awready_pct);

@@ -22,6 +22,8 @@ module bea_tb_src #(
   logic [159:0] q_order[0:MAX_FRAMES-1];  // index of the j-th bin in bits 5j+4:5j
   logic [5:0] q_len[0:MAX_FRAMES-1];  // bins sent (1..32); last on the final one
   logic [2:0] q_chan[0:MAX_FRAMES-1];
+  logic [2:0] q_chan_alt[0:MAX_FRAMES-1];  // channel of the bins from q_alt_pos on
+  logic [5:0] q_alt_pos[0:MAX_FRAMES-1];
   logic q_bad[0:MAX_FRAMES-1];
   integer q_count;
   integer q_next;
@@ -62,12 +64,20 @@ module bea_tb_src #(
   task automatic push_ordered(input logic [2:0] ch, input logic [511:0] spec_bins,
                               input logic is_bad, input logic [159:0] order, input logic [5:0] len);
     if (q_count >= MAX_FRAMES) $fatal(1, "bea_tb_src: frame queue full");
-    q_bins[q_count]  = spec_bins;
-    q_order[q_count] = order;
-    q_len[q_count]   = len;
-    q_chan[q_count]  = ch;
-    q_bad[q_count]   = is_bad;
-    q_count          = q_count + 1;
+    q_bins[q_count]     = spec_bins;
+    q_order[q_count]    = order;
+    q_len[q_count]      = len;
+    q_chan[q_count]     = ch;
+    q_chan_alt[q_count] = ch;
+    q_alt_pos[q_count]  = 6'd32;
+    q_bad[q_count]      = is_bad;
+    q_count             = q_count + 1;
+  endtask
+
+  // The last frame queued changes its channel field to alt from position pos on (bad input).
+  task automatic switch_chan(input logic [2:0] alt, input logic [5:0] pos);
+    q_chan_alt[q_count-1] = alt;
+    q_alt_pos[q_count-1]  = pos;
   endtask
 
   function automatic logic idle();
