@@ -46,7 +46,7 @@ def hex_order(indices):
     word = 0
     for j, k in enumerate(indices):
         word |= (int(k) & 0x1F) << (5 * j)
-    return "%040x" % word
+    return "%080x" % word
 
 
 def beats_hex(values):

@@ -12,7 +12,7 @@ BEA_FILELIST   := rtl/bea/bea.f
 BEA_RTL_SRC    := $(wildcard rtl/bea/*.v rtl/bea/include/*.vh)
 BEA_TB_FILES   := tb/bea/top/bea_tb_src.sv tb/bea/top/bea_tb_axiw.sv tb/bea/top/bea_tb_axmon.sv \
                   tb/bea/top/bea_tb_apb.sv tb/bea/top/bea_tb_wdog.sv tb/bea/top/tb_bea_top.sv
-BEA_SVA_FILES  := tb/checkers/bea_apb_chk.sv tb/checkers/bea_stream_chk.sv \
+BEA_SVA_FILES  := tb/checkers/bea_apb_chk.sv tb/checkers/bea_stream_chk.sv tb/checkers/bea_tap_ref.sv \
                   tb/checkers/bea_tap_chk.sv tb/checkers/bea_core_chk.sv \
                   tb/bea/top/tb_bea_top_sva.sv
 BEA_VL_FLAGS   := --binary --timing --assert -j $(BEA_JOBS) --x-assign unique --x-initial unique \
@@ -90,7 +90,7 @@ $(BEA_BUILD)/vl/sim: $(BEA_RTL_SRC) $(BEA_FILELIST) $(BEA_TB_FILES) $(BEA_SVA_FI
 $(BEA_BUILD)/ivl/sim.vvp: $(BEA_RTL_SRC) $(BEA_FILELIST) $(BEA_TB_FILES) tb/bea/bea.mk
 	@mkdir -p $(BEA_BUILD)/ivl
 	@echo "== iverilog tb_bea_top"
-	@grep -v '^//' $(BEA_FILELIST) | sed -e 's/^+incdir+/-I/' > $(BEA_BUILD)/ivl/files.f
+	@grep -v '^//' $(BEA_FILELIST) > $(BEA_BUILD)/ivl/files.f
 	@$(IVERILOG) -g2012 -o $@ -c $(BEA_BUILD)/ivl/files.f -s tb_bea_top $(BEA_TB_FILES) \
 	    > $(BEA_BUILD)/ivl/build.log 2>&1 \
 	    || { tail -40 $(BEA_BUILD)/ivl/build.log; echo "tb_bea_top (icarus): BUILD FAIL"; exit 1; }

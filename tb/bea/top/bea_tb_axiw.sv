@@ -71,13 +71,22 @@ module bea_tb_axiw #(
   logic ov_on;  // the overlap AW of item cur + 1 is raised or done
   logic ov_b;  // its B is due after the current one
 
+  // xorshift32: the same sequence in every simulator, so that records compare
+  logic [31:0] rng_q;
+  function automatic logic [31:0] rnd();
+    rng_q = rng_q ^ (rng_q << 13);
+    rng_q = rng_q ^ (rng_q >> 17);
+    rng_q = rng_q ^ (rng_q << 5);
+    rnd   = rng_q;
+  endfunction
+
   function automatic integer rand_range(input integer lo, input integer hi);
     if (hi <= lo) rand_range = lo;
-    else rand_range = lo + ($urandom % (hi - lo + 1));
+    else rand_range = lo + (rnd() % (hi - lo + 1));
   endfunction
 
   function automatic logic rand_pct(input integer pct);
-    rand_pct = ($urandom % 100) < pct;
+    rand_pct = (rnd() % 100) < pct;
   endfunction
 
   // Queues one item: kind, address, AW fields, beats, WLAST beat, short-strobe beat, beats
@@ -126,7 +135,9 @@ module bea_tb_axiw #(
   initial begin
     integer seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    void'($urandom(seed + 211));
+    seed  = seed + 211;
+    rng_q = 32'h7A3C_91E1 ^ seed;
+    if (rng_q == 0) rng_q = 32'h1;
     q_count = 0;
     q_next = 0;
     bursts_done = 0;

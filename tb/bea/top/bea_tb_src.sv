@@ -19,8 +19,8 @@ module bea_tb_src #(
     output logic        bad
 );
   logic [511:0] q_bins[0:MAX_FRAMES-1];  // bin k in bits 16k+15:16k
-  logic [159:0] q_order[0:MAX_FRAMES-1];  // index of the j-th bin in bits 5j+4:5j
-  logic [5:0] q_len[0:MAX_FRAMES-1];  // bins sent (1..32); last on the final one
+  logic [319:0] q_order[0:MAX_FRAMES-1];  // index of the j-th bin (j < 64) in bits 5j+4:5j
+  logic [5:0] q_len[0:MAX_FRAMES-1];  // bins sent (1..63); last on the final one
   logic [2:0] q_chan[0:MAX_FRAMES-1];
   logic [2:0] q_chan_alt[0:MAX_FRAMES-1];  // channel of the bins from q_alt_pos on
   logic [5:0] q_alt_pos[0:MAX_FRAMES-1];
@@ -43,14 +43,23 @@ module bea_tb_src #(
   integer gap_left;
   logic busy;
 
-  function automatic integer rand_range(input integer lo, input integer hi);
-    if (hi <= lo) rand_range = lo;
-    else rand_range = lo + ($urandom % (hi - lo + 1));
+  // xorshift32: the same sequence in every simulator, so that records compare
+  logic [31:0] rng_q;
+  function automatic logic [31:0] rnd();
+    rng_q = rng_q ^ (rng_q << 13);
+    rng_q = rng_q ^ (rng_q >> 17);
+    rng_q = rng_q ^ (rng_q << 5);
+    rnd   = rng_q;
   endfunction
 
-  function automatic logic [159:0] in_order();
+  function automatic integer rand_range(input integer lo, input integer hi);
+    if (hi <= lo) rand_range = lo;
+    else rand_range = lo + (rnd() % (hi - lo + 1));
+  endfunction
+
+  function automatic logic [319:0] in_order();
     integer j;
-    logic [159:0] order;
+    logic [319:0] order;
     for (j = 0; j < 32; j = j + 1) order[5*j+:5] = j[4:0];
     in_order = order;
   endfunction
@@ -62,7 +71,7 @@ module bea_tb_src #(
 
   // Queues one frame whose j-th bin (j < len) carries index order[5j+:5].
   task automatic push_ordered(input logic [2:0] ch, input logic [511:0] spec_bins,
-                              input logic is_bad, input logic [159:0] order, input logic [5:0] len);
+                              input logic is_bad, input logic [319:0] order, input logic [5:0] len);
     if (q_count >= MAX_FRAMES) $fatal(1, "bea_tb_src: frame queue full");
     q_bins[q_count]     = spec_bins;
     q_order[q_count]    = order;
@@ -87,7 +96,9 @@ module bea_tb_src #(
   initial begin
     integer seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    void'($urandom(seed + 401));
+    seed  = seed + 401;
+    rng_q = 32'h1F12_3BB5 ^ seed;
+    if (rng_q == 0) rng_q = 32'h1;
     q_count = 0;
     q_next = 0;
     gap_pct = 0;
@@ -108,7 +119,7 @@ module bea_tb_src #(
     valid <= 1'b1;
     bin_value <= q_bins[cur][16*k+:16];
     index <= k[4:0];
-    chan <= q_chan[cur];
+    chan <= (pos >= {26'd0, q_alt_pos[cur]}) ? q_chan_alt[cur] : q_chan[cur];
     last <= (pos + 1 == {26'd0, q_len[cur]});
     bad <= q_bad[cur];
   endtask
@@ -143,7 +154,7 @@ module bea_tb_src #(
           frames_sent = frames_sent + 1;
           last_cycle = tb_cycle;
           gap_left = rand_range(0, frame_gap_max);
-        end else if (($urandom % 100) < gap_pct) begin
+        end else if ((rnd() % 100) < gap_pct) begin
           gap_left = rand_range(1, gap_max);
         end
       end
@@ -154,7 +165,7 @@ module bea_tb_src #(
           busy = 1'b1;
           cur  = q_next;
           pos  = 0;
-          if (($urandom % 100) < gap_pct) gap_left = rand_range(1, gap_max);
+          if ((rnd() % 100) < gap_pct) gap_left = rand_range(1, gap_max);
           else present();
         end
       end else if (busy && (!valid || hs)) begin

@@ -221,14 +221,23 @@ module tb_bea_top;
   integer        read_count;
   integer        bg_pct;  // chance of a background read per idle cycle of a wait
 
+  // xorshift32: the same sequence in every simulator, so that records compare
+  logic   [31:0] rng_q;
+  function automatic logic [31:0] rnd();
+    rng_q = rng_q ^ (rng_q << 13);
+    rng_q = rng_q ^ (rng_q >> 17);
+    rng_q = rng_q ^ (rng_q << 5);
+    rnd   = rng_q;
+  endfunction
+
   task automatic cycles_bg(input integer count);
     integer left;
     logic [31:0] data;
     logic err;
     left = count;
     while (left > 0) begin
-      if (read_count > 0 && ($urandom % 100) < bg_pct) begin
-        u_apb.read(read_set[$urandom%read_count][11:0], data, err);
+      if (read_count > 0 && (rnd() % 100) < bg_pct) begin
+        u_apb.read(read_set[rnd()%read_count][11:0], data, err);
         left = left - 3;
       end else begin
         @(posedge clk);
@@ -268,22 +277,20 @@ module tb_bea_top;
   endtask
 
   task automatic set_knob(input string key, input integer value);
-    case (key)
-      "src_gap_pct": u_src.gap_pct = value;
-      "src_gap_max": u_src.gap_max = value;
-      "src_frame_gap": u_src.frame_gap_max = value;
-      "ax_aw_gap": u_axi.aw_gap_max = value;
-      "ax_w_lag": u_axi.w_lag_max = value;
-      "ax_w_gap_pct": u_axi.w_gap_pct = value;
-      "ax_awready": u_axi.awready_pct = value;
-      "ax_wready": u_axi.wready_pct = value;
-      "ax_bready": u_axi.bready_pct = value;
-      "ax_b_lat": u_axi.b_lat_max = value;
-      "ax_w_early": u_axi.w_early = (value != 0);
-      "apb_idle": u_apb.idle_max = value;
-      "bg_pct": bg_pct = value;
-      default: $fatal(1, "tb_bea_top: unknown knob %s", key);
-    endcase
+    if (key == "src_gap_pct") u_src.gap_pct = value;
+    else if (key == "src_gap_max") u_src.gap_max = value;
+    else if (key == "src_frame_gap") u_src.frame_gap_max = value;
+    else if (key == "ax_aw_gap") u_axi.aw_gap_max = value;
+    else if (key == "ax_w_lag") u_axi.w_lag_max = value;
+    else if (key == "ax_w_gap_pct") u_axi.w_gap_pct = value;
+    else if (key == "ax_awready") u_axi.awready_pct = value;
+    else if (key == "ax_wready") u_axi.wready_pct = value;
+    else if (key == "ax_bready") u_axi.bready_pct = value;
+    else if (key == "ax_b_lat") u_axi.b_lat_max = value;
+    else if (key == "ax_w_early") u_axi.w_early = (value != 0);
+    else if (key == "apb_idle") u_apb.idle_max = value;
+    else if (key == "bg_pct") bg_pct = value;
+    else $fatal(1, "tb_bea_top: unknown knob %s", key);
   endtask
 
   task automatic play(input string path);
@@ -306,7 +313,7 @@ module tb_bea_top;
     integer a10;
     logic [31:0] addr;
     logic [31:0] data;
-    logic [159:0] order;
+    logic [319:0] order;
     logic [511:0] payload;
     logic err;
     fd = $fopen(path, "r");
@@ -406,14 +413,20 @@ module tb_bea_top;
     checks = 0;
     out_prev = 19'd0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    void'($urandom(seed));
+    rng_q = 32'h5DEE_CE66 ^ seed;
+    if (rng_q == 0) rng_q = 32'h1;
     if (!$value$plusargs("case=%s", case_dir)) $fatal(1, "tb_bea_top: +case=DIR missing");
     if (!$value$plusargs("record=%s", rec_path)) $fatal(1, "tb_bea_top: +record=FILE missing");
     rec_fd = $fopen(rec_path, "w");
     if (rec_fd == 0) $fatal(1, "tb_bea_top: cannot write %s", rec_path);
     // power-up: reset from the random initial state, then released between edges
     $fdisplay(rec_fd, "X 0");
-    repeat (3) @(posedge clk);
+    @(posedge clk);
+    #1;
+`ifdef BEA_TB_SVA
+    $asserton(0, tb_bea_top.u_dut);
+`endif
+    repeat (2) @(posedge clk);
     #1;
     if ({bea_warn, bea_alarm, bea_irq, bea_in_ready, bea_dec_valid, PRDATA, PSLVERR} != 0)
       $fatal(1, "tb_bea_top: output not 0 in reset");

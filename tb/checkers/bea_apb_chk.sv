@@ -1,0 +1,61 @@
+// APB4 slave checker of bea_top (band-energy alarm specification, section 9.1): PREADY is 1;
+// PRDATA and PSLVERR are 0 in reset and outside the access phase, PRDATA 0 in a write's access
+// phase; and the master's side (access follows setup with the same address, control and data,
+// one access cycle, reads strobe 0).
+module bea_apb_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        PSEL,
+    input logic        PENABLE,
+    input logic        PWRITE,
+    input logic [11:0] PADDR,
+    input logic [31:0] PWDATA,
+    input logic [ 3:0] PSTRB,
+    input logic [31:0] PRDATA,
+    input logic        PREADY,
+    input logic        PSLVERR
+);
+  logic access;
+  logic setup;
+  // From random power-up state the flops behind the reset synchronizer may only reset at the
+  // first clock edge: the reset check starts after it.
+  logic after_first;
+  initial after_first = 1'b0;
+  always @(posedge clk) after_first <= 1'b1;
+  assign access = PSEL && PENABLE;
+  assign setup  = PSEL && !PENABLE;
+
+  a_pready_one :
+  assert property (@(posedge clk) PREADY === 1'b1)
+  else $error("bea_apb_chk: PREADY is not 1");
+
+  a_zero_outside_access :
+  assert property (@(posedge clk) disable iff (!rst_n) !access |-> PRDATA == 0 && !PSLVERR)
+  else $error("bea_apb_chk: PRDATA %h PSLVERR %b outside the access phase", PRDATA, PSLVERR);
+
+  a_write_prdata_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) access && PWRITE |-> PRDATA == 0)
+  else $error("bea_apb_chk: PRDATA %h in a write's access phase", PRDATA);
+
+  a_reset_zero :
+  assert property (@(posedge clk) after_first && !rst_n |-> PRDATA == 0 && !PSLVERR)
+  else $error("bea_apb_chk: PRDATA or PSLVERR not 0 in reset");
+
+  a_access_after_setup :
+  assert property (@(posedge clk) disable iff (!rst_n) setup |=> access)
+  else $error("bea_apb_chk: setup phase not followed by the access phase");
+
+  a_access_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) setup |=> $stable(
+      {PADDR, PWRITE, PWDATA, PSTRB}
+  ))
+  else $error("bea_apb_chk: address, control or data changed into the access phase");
+
+  a_one_access_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) access |=> !PENABLE)
+  else $error("bea_apb_chk: PENABLE held after the access phase");
+
+  a_read_strobe_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) PSEL && !PWRITE |-> PSTRB == 4'd0)
+  else $error("bea_apb_chk: read with PSTRB not 0");
+endmodule
