@@ -254,14 +254,115 @@ module tb_sys;
       .tb_cycle(tb_cycle)
   );
 
-  // BEA_SYS_INSTANCE
+  // ------------------------------------------------------------ the alarm on the tap
+  logic        bea_in_ready;
+  logic        PSEL;
+  logic        PENABLE;
+  logic        PWRITE;
+  logic [11:0] PADDR;
+  logic [31:0] PWDATA;
+  logic [ 3:0] PSTRB;
+  logic [ 2:0] PPROT;
+  logic [31:0] PRDATA;
+  logic        PREADY;
+  logic        PSLVERR;
+  logic [ 7:0] bea_warn;
+  logic [ 7:0] bea_alarm;
+  logic        bea_dec_valid;
+  logic [ 2:0] bea_dec_chan;
+  logic        bea_dec_bad;
+  logic        bea_irq;
+
+  bea_top u_bea (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .bea_in_valid (1'b0),
+      .bea_in_ready (bea_in_ready),
+      .bea_in_bin   (16'd0),
+      .bea_in_index (5'd0),
+      .bea_in_chan  (3'd0),
+      .bea_in_last  (1'b0),
+      .bea_in_bad   (1'b0),
+      .tap_awaddr   (m_axi_awaddr),
+      .tap_awlen    (m_axi_awlen),
+      .tap_awsize   (m_axi_awsize),
+      .tap_awburst  (m_axi_awburst),
+      .tap_awid     (m_axi_awid),
+      .tap_awvalid  (m_axi_awvalid),
+      .tap_awready  (m_axi_awready),
+      .tap_wdata    (m_axi_wdata),
+      .tap_wstrb    (m_axi_wstrb),
+      .tap_wlast    (m_axi_wlast),
+      .tap_wvalid   (m_axi_wvalid),
+      .tap_wready   (m_axi_wready),
+      .tap_bresp    (m_axi_bresp),
+      .tap_bid      (m_axi_bid),
+      .tap_bvalid   (m_axi_bvalid),
+      .tap_bready   (m_axi_bready),
+      .PSEL         (PSEL),
+      .PENABLE      (PENABLE),
+      .PWRITE       (PWRITE),
+      .PADDR        (PADDR),
+      .PWDATA       (PWDATA),
+      .PSTRB        (PSTRB),
+      .PPROT        (PPROT),
+      .PRDATA       (PRDATA),
+      .PREADY       (PREADY),
+      .PSLVERR      (PSLVERR),
+      .bea_warn     (bea_warn),
+      .bea_alarm    (bea_alarm),
+      .bea_dec_valid(bea_dec_valid),
+      .bea_dec_chan (bea_dec_chan),
+      .bea_dec_bad  (bea_dec_bad),
+      .bea_irq      (bea_irq)
+  );
+
+  bea_tb_apb u_apb (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .tb_cycle(tb_cycle),
+      .rec_fd  (rec_fd),
+      .psel    (PSEL),
+      .penable (PENABLE),
+      .pwrite  (PWRITE),
+      .paddr   (PADDR),
+      .pwdata  (PWDATA),
+      .pstrb   (PSTRB),
+      .pprot   (PPROT),
+      .prdata  (PRDATA),
+      .pready  (PREADY),
+      .pslverr (PSLVERR)
+  );
+
+  bea_tb_axmon u_axmon (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .tb_cycle(tb_cycle),
+      .rec_fd  (rec_fd),
+      .awaddr  (m_axi_awaddr),
+      .awlen   (m_axi_awlen),
+      .awsize  (m_axi_awsize),
+      .awburst (m_axi_awburst),
+      .awid    (m_axi_awid),
+      .awvalid (m_axi_awvalid),
+      .awready (m_axi_awready),
+      .wdata   (m_axi_wdata),
+      .wstrb   (m_axi_wstrb),
+      .wlast   (m_axi_wlast),
+      .wvalid  (m_axi_wvalid),
+      .wready  (m_axi_wready),
+      .bresp   (m_axi_bresp),
+      .bid     (m_axi_bid),
+      .bvalid  (m_axi_bvalid),
+      .bready  (m_axi_bready)
+  );
 
   // ------------------------------------------------------------ test parameters
+  logic [31:0] rec_fd;
   string test_name;
   string case_dir;
   string rec_path;
   string case_program;
-  integer rec_fd;
   integer seed;
   integer case_channels;
   integer case_frames;
@@ -359,15 +460,199 @@ module tb_sys;
   endtask
 
   // ------------------------------------------------------------ bus record (what the tap sees)
-  always @(posedge clk) begin
-    if (rst_n && rec_fd != 0) begin
-      if (m_axi_awvalid && m_axi_awready) $fdisplay(rec_fd, "AW %0d %08h", tb_cycle, m_axi_awaddr);
-      if (m_axi_wvalid && m_axi_wready)
-        $fdisplay(rec_fd, "WB %0d - %08h %0d", tb_cycle, m_axi_wdata, m_axi_wlast);
-      if (m_axi_bvalid && m_axi_bready)
-        $fdisplay(rec_fd, "B %0d %0d %0d", tb_cycle, m_axi_bresp, m_axi_bid);
-      if (result_valid)
-        $fdisplay(rec_fd, "RV %0d %0d %0d", tb_cycle, result_channel, result_frame_bad);
+  // The tap's bus events are recorded by u_axmon; the engine's spectrum writes (from the memory
+  // model) and the alarm's outputs here. Outputs: the values after the previous edge.
+  logic [17:0] out_prev;
+  integer decisions;
+  integer spectra_written;
+  always @(posedge clk) begin : record
+    logic [17:0] now;
+    integer i;
+    now = {bea_warn, bea_alarm, bea_irq, bea_in_ready};
+    if (rec_fd != 0 && tb_cycle != 0) begin
+      if (^now === 1'bx || bea_dec_valid === 1'bx)
+        $fatal(1, "tb_sys: alarm output unknown at edge %0d", tb_cycle - 1);
+      if (now != out_prev)
+        $fdisplay(
+            rec_fd,
+            "O %0d %02h %02h %0d %0d",
+            tb_cycle - 1,
+            bea_warn,
+            bea_alarm,
+            bea_irq,
+            bea_in_ready
+        );
+      if (bea_dec_valid) begin
+        $fdisplay(rec_fd, "DV %0d %0d %0d", tb_cycle - 1, bea_dec_chan, bea_dec_bad);
+        decisions = decisions + 1;
+      end
+      if (wr_burst_done) begin
+        $fwrite(rec_fd, "EW %0d %08h", tb_cycle, wr_burst_addr);
+        for (i = 0; i < 16; i = i + 1) $fwrite(rec_fd, " %08h", wr_burst_data[32*i+:32]);
+        $fwrite(rec_fd, "\n");
+        spectra_written = spectra_written + 1;
+      end
     end
+    out_prev <= now;
+  end
+
+  // ------------------------------------------------------------ alarm settings
+  // cfg.txt (model/bea/bea_sys_cases.py): "W addr data strb" APB writes, "A addr" registers
+  // to read while frames run, "E n" write error on spectrum write n (1 SLVERR, 2 DECERR).
+  logic [31:0] read_set[0:255];
+  integer read_count;
+  integer wr_errs;
+
+  task automatic play_cfg(input string path);
+    integer fd;
+    integer n;
+    string line;
+    string op;
+    logic [31:0] addr;
+    logic [31:0] data;
+    integer strb;
+    integer kind;
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "tb_sys: cannot open %s", path);
+    while ($fgets(
+        line, fd
+    ) > 0) begin
+      if (line.len() < 2 || line.substr(0, 0) == "#") continue;
+      n = $sscanf(line, "%s", op);
+      if (op == "W") begin
+        n = $sscanf(line, "W %h %h %h", addr, data, strb);
+        if (n != 3) $fatal(1, "tb_sys: bad line %s", line);
+        u_apb.write(addr[11:0], data, strb[3:0]);
+      end else if (op == "A") begin
+        n = $sscanf(line, "A %h", addr);
+        read_set[read_count] = addr;
+        read_count = read_count + 1;
+      end else if (op == "E") begin
+        n = $sscanf(line, "E %d %d", strb, kind);
+        if (n != 2) $fatal(1, "tb_sys: bad line %s", line);
+        u_mem.write_err_kind[strb] = kind;
+        wr_errs = wr_errs + 1;
+      end else if (op != "END") begin
+        $fatal(1, "tb_sys: unknown operation %s", op);
+      end
+    end
+    $fclose(fd);
+  endtask
+
+  // Register reads while the engine runs, one at a time, until the tick schedule is done.
+  task automatic run_frames();
+    integer waited;
+    logic [31:0] data;
+    logic err;
+    u_tick.period_min = case_latency;
+    u_tick.period_max = case_latency + arg_int("period_extra", 40);
+    u_tick.start(tb_cycle + rand_range(300, 400), ticks);
+    waited = 0;
+    while (!u_tick.done()) begin
+      if (read_count > 0 && ($urandom % 100) < 10)
+        u_apb.read(read_set[$urandom%read_count][11:0], data, err);
+      else @(posedge clk);
+      waited = waited + 1;
+      if (waited > ticks * (case_latency + 100) + 1000) $fatal(1, "tb_sys: ticks did not finish");
+    end
+  endtask
+
+  // ------------------------------------------------------------ main
+  initial begin
+    string  cfg_path;
+    integer waited;
+`ifdef BEA_TB_SVA
+    $assertoff(0, tb_sys.u_bea);
+`endif
+    rst_n = 1'b1;
+    #1;
+    rst_n = 1'b0;
+    tb_cycle = 32'd0;
+    enable = 1'b0;
+    checks = 0;
+    decisions = 0;
+    spectra_written = 0;
+    read_count = 0;
+    wr_errs = 0;
+    out_prev = 18'd0;
+    cfg_prog_base = PROG_BASE;
+    cfg_in_base = IN_BASE;
+    cfg_out_base = OUT_BASE;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    if (!$value$plusargs("test=%s", test_name)) test_name = "sys";
+    if (!$value$plusargs("case=%s", case_dir)) $fatal(1, "tb_sys: +case=DIR missing");
+    if (!$value$plusargs("cfg=%s", cfg_path)) $fatal(1, "tb_sys: +cfg=FILE missing");
+    if (!$value$plusargs("record=%s", rec_path)) $fatal(1, "tb_sys: +record=FILE missing");
+    ticks  = arg_int("ticks", 24);
+    stride = arg_int("stride", 64);
+    rec_fd = $fopen(rec_path, "w");
+    if (rec_fd == 0) $fatal(1, "tb_sys: cannot write %s", rec_path);
+    read_case();
+    cfg_frame_stride = stride;
+    cfg_channels = case_channels[3:0];
+    u_sensor.in_base = IN_BASE;
+    u_sensor.stride = stride;
+    u_sensor.channels = case_channels;
+    u_sensor.frames = case_frames;
+    u_imon.latency = case_latency;
+    u_mem.first_lat_min = 0;
+    u_mem.first_lat_max = arg_int("lat_max", 16);
+    u_mem.beat_wait_min = 0;
+    u_mem.beat_wait_max = arg_int("wait_max", 4);
+    u_mem.ar_ready_pct = arg_int("ready_pct", 60);
+    u_mem.aw_ready_pct = arg_int("ready_pct", 60);
+    u_mem.w_ready_pct = arg_int("ready_pct", 60);
+    u_mem.b_lat_min = 0;
+    u_mem.b_lat_max = arg_int("b_lat_max", 12);
+    $fdisplay(rec_fd, "X 0");
+    @(posedge clk);
+    #1;
+`ifdef BEA_TB_SVA
+    $asserton(0, tb_sys.u_bea);
+`endif
+    repeat (2) @(posedge clk);
+    #2;
+    rst_n = 1'b1;
+    repeat (3) @(posedge clk);
+    $fdisplay(rec_fd, "Y %0d", tb_cycle);
+    // the alarm first: its tap follows the engine's spectrum slots
+    play_cfg(cfg_path);
+    u_sensor.restart();
+    @(posedge clk);
+    while (u_sensor.busy()) @(posedge clk);
+    u_mem.restart();
+    u_imon.restart();
+    enable <= 1'b1;
+    waited = 0;
+    while (!status_ready) begin
+      if (status_err_code != 0) $fatal(1, "tb_sys: engine load failed, code %0d", status_err_code);
+      if (waited > 400000) $fatal(1, "tb_sys: engine not ready");
+      waited = waited + 1;
+      @(posedge clk);
+    end
+    run_frames();
+    // enable low: the engine finishes and writes its last spectrum
+    enable <= 1'b0;
+    waited = 0;
+    repeat (2) @(posedge clk);
+    while (status_busy || status_ready || !u_mem.idle()) begin
+      if (waited > 20000) $fatal(1, "tb_sys: engine not idle after enable fell");
+      waited = waited + 1;
+      @(posedge clk);
+    end
+    repeat (40) @(posedge clk);
+    check(status_wr_err == (wr_errs != 0), "status_wr_err does not follow the write errors");
+    check(spectra_written == u_imon.interval_count, $sformatf(
+          "%0d spectra written for %0d frames", spectra_written, u_imon.interval_count));
+    $fdisplay(rec_fd, "E %0d", tb_cycle);
+    $fclose(rec_fd);
+    rec_fd = 0;
+    $display(
+        "tb_sys: %s, %0d frames (interval %0d..%0d, L %0d), %0d spectra written, %0d decisions",
+        case_program, u_imon.interval_count, u_imon.int_min, u_imon.int_max, case_latency,
+        spectra_written, decisions);
+    $display("SIM DONE checks=%0d", checks + u_mem.checks + u_imon.checks + u_apb.checks);
+    $finish;
   end
 endmodule
