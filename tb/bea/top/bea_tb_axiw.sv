@@ -117,6 +117,11 @@ module bea_tb_axiw #(
     push(K_BURST, addr, 8'd15, 3'd2, 2'd1, 4'd0, 16, 15, -1, 16, resp, 4'd0, data);
   endtask
 
+  // Drops every item not yet started.
+  task automatic flush();
+    q_count = active ? cur + (ov_on ? 2 : 1) : q_next;
+  endtask
+
   function automatic logic idle();
     idle = !active && q_next >= q_count;
   endfunction
