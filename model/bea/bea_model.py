@@ -434,7 +434,7 @@ class Block:
         elif name == "MAXCLR":
             for band in range(d.NBANDS):
                 if (merged >> band) & 1:
-                    self.clr_pending[c][band] = a
+                    self.clr_pending[c][band] = (self.clr_pending[c][band] or []) + [a]
         elif name == "BAND_REG":
             if r == d.R_BAND:
                 self.band[c][b] = merged & d.BAND_MASK
@@ -477,14 +477,16 @@ class Block:
                 avg = e
             if not 0 <= avg <= d.E_MASK:
                 raise ModelError("average outside 36 bits")
-            pend = self.clr_pending[c][b]
-            take = pend is not None and pend <= u - 2
+            pend = self.clr_pending[c][b]  # edges of the clears written since the last take
+            take = pend is not None and min(pend) <= u - 2
             if not self.primed[c] or take:
                 mx = e
             else:
                 mx = max(self.maxh[c][b], e)
             if take:
-                self.clr_pending[c][b] = None
+                # a clear written at U - 1 or U acts on the following spectrum
+                later = [w for w in pend if w > u - 2]
+                self.clr_pending[c][b] = later or None
                 self.fig["maxclr_taken"] += 1
             self.energy[c][b] = e
             self.avg[c][b] = avg

@@ -19,7 +19,7 @@ BEA_VL_FLAGS   := --binary --timing --assert -j $(BEA_JOBS) --x-assign unique --
                   -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM \
                   --timescale 1ns/1ps
 BEA_MODEL_SRC  := $(wildcard model/bea/*.py)
-BEA_UNIT_TESTS := bea_rst_sync bea_ram bea_in bea_axitap bea_energy bea_avg bea_level bea_mem \
+BEA_UNIT_TESTS := bea_rst_sync bea_ram bea_in bea_axitap bea_energy bea_avg bea_avg_clr bea_level bea_mem \
                   bea_regs
 BEA_TESTS      := $(shell sed -e 's/\#.*//' $(BEA_LIST) 2>/dev/null | awk 'NF{print $$1}')
 BEA_VL_TESTS   := $(shell sed -e 's/\#.*//' $(BEA_LIST) 2>/dev/null | awk 'NF && $$4 ~ /vl/ && $$4 !~ /^ivl$$/ {print $$1}')
