@@ -1,0 +1,165 @@
+=================================================
+ubiety-spectra: band-energy alarm test plan
+=================================================
+
+:Scope: ``bea_top`` and its units against the band-energy alarm specification; the system
+        test of the engine with the alarm on its write channels; the model's own tests
+:Run: ``make bea-tests`` (rules in ``tb/bea/bea.mk`` and ``tb/sys/sys.mk``, part of
+      ``make test``), ``make bea-model-test`` (part of ``make model-test``),
+      ``make coverage-bea`` (part of ``make coverage``), the ``bea_`` proofs and twins of
+      ``make formal`` (``formal/bea.mk``), the ``BC``/``BD`` rows of ``make mutants``
+
+.. contents::
+   :depth: 2
+
+1. Environment
+==============
+
+The model and every test were written from the specification; nothing in them is taken from
+the RTL but port and instance names.
+
+=======================  ==================================================================
+component                role
+=======================  ==================================================================
+``model/bea/``           Edge-exact model (``bea_model.py``): stream framing, tap bookkeeping,
+                         band energies in exact integers, average, max-hold, MAXCLR timing,
+                         level table, PRIMED, EN clears, decision edges D = X + 9 (stream) and
+                         X + 10 (tap), sticky status, counters, ``bea_irq``, ``bea_in_ready``
+                         and every register read and PSLVERR. ``bea_math.py`` holds the
+                         arithmetic; numpy int64 sums of squares are its independent check.
+                         ``bea_cases.py`` writes the operation lists of the top tests,
+                         ``bea_sys_cases.py`` the alarm settings of the system tests,
+                         ``bea_check.py`` judges a run record.
+``bea_tb_src``           Bin-stream source: spectra in index order or with their own index
+                         list, channel changes inside a spectrum, bad flags, random gaps
+                         (``src_gap_pct``), payload held while ``bea_in_ready`` is low.
+``bea_tb_axiw``          AXI write-channel driver playing both the engine's master and the
+                         memory slave (the tap is passive): 16-beat INCR bursts at
+                         ``TAP_BASE + c * TAP_STRIDE``, one outstanding, W one or more cycles
+                         after AWVALID; random AW/W/B ready, W gaps, B latency, error responses;
+                         bad AW fields, WSTRB and WLAST faults, B before WLAST, overlapping AW,
+                         stray B.
+``bea_tb_axmon``         Records what the tap sees: burst opens, W beats, B handshakes.
+``bea_tb_apb``           APB4 master, idle or back-to-back transfers, random PPROT; records
+                         every transfer for the scoreboard.
+``bea_tb_wdog``          Cycle watchdog (``+max_cycles``): a hung run fails.
+bound checkers           ``bea_apb_chk`` (PREADY 1, PRDATA/PSLVERR 0 outside the access phase
+                         and in reset, master rules), ``bea_stream_chk`` (payload held,
+                         ``bea_in_ready`` exactly the cycle after a tap B), ``bea_tap_chk``
+                         (every taken beat a token the cycle after, close, bad and ok flags,
+                         event flags against ``bea_tap_ref``, the specification's tap
+                         bookkeeping; AW/W/B payloads held), ``bea_core_chk`` (never two frame
+                         results in one cycle). Verilator only.
+reset                    Power-on from random state (``--x-assign unique --x-initial
+                         unique``, ``+verilator+rand+reset+2``); reset asserted between edges
+                         in operation, outputs 0 in reset.
+=======================  ==================================================================
+
+Icarus 13 runs the plain bench (no bound checkers) of ``thr_edges`` and ``stream_bad``; its
+records equal the Verilator ones byte for byte (``bea-top-cmp``), since every random number of
+the bench is drawn from its own xorshift generator.
+
+2. Top-level tests (``tb/bea/top/tests.txt``)
+=============================================
+
+Every run: every decision strobe (edge, channel, bad), every edge of ``bea_warn``,
+``bea_alarm``, ``bea_irq`` and ``bea_in_ready``, every PRDATA and PSLVERR compared with the
+model; the decision latency measured on the design for every processed spectrum (figure
+``latency_in``, ``latency_tap``) and required to be 9 and 10 edges.
+
+=============  ===============================================================================
+test           what it shows (figures required by the list)
+=============  ===============================================================================
+thr_edges      V exactly at 16 x SET and 16 x CLR and one under and over, warning and alarm,
+               four channels (thr_at, thr_below, rises); also under Icarus
+debounce       runs of N_SET = 4 and N_CLR = 3 broken one frame short, bad spectra (bad flag,
+               protocol error, SLVERR, short WSTRB) inside runs neither counting nor breaking
+               them; stream and tap channels side by side
+overlap        eight overlapping bands per channel (full, halves, single bin, empty LO > HI,
+               wide), shifts 0..7, max-hold and MAXCLR
+full_scale     -32768 in every bin: E = 2^35 = 16 x 2^31 exactly at the threshold, HI words,
+               slots wrapping past 2^32; stream and tap
+tap_b2b        twelve rounds of back-to-back 16-beat bursts of all eight channels, every
+               ready high, B at once: 16 W beats on consecutive edges (w_run = 16), every
+               burst decided with exact energies
+tap_bad        every bad-burst rule of section 4.4, not at the slot start, outside, overlap,
+               stray B, SRC and TAP_EN dropping bursts, TAP_CNT clear
+stream_bad     index errors, no last, early last, last at position 0 and 34, channel change
+               inside a spectrum, bad flag, EN and SRC dropping spectra; also under Icarus
+apb            outside the map, misaligned, read-only, locked, out-of-range writes, strobes,
+               W1C racing status sets, RC counters, IRQ_EN and ``bea_irq``, MAXCLR
+reset_mid      reset in operation during stream spectra, tap bursts and APB traffic (four
+               times), thresholds kept, settings back at reset values
+rand1..rand4   random settings, spectra, sources, timing, illegal traffic, MAXCLR, EN
+               toggles between epochs, resets (rand4 stream only)
+=============  ===============================================================================
+
+3. System tests (``tb/sys/tests.txt``)
+======================================
+
+``tb_sys``: ``usp_top`` (trimmed build) loads and runs ``dct.prog`` or ``fir.prog`` over the
+engine's memory, sensor, tick and interval models (``tb/top``), eight channels; ``bea_top``
+watches the engine's AW, W and B through its tap (``TAP_BASE`` = ``cfg_out_base``,
+``TAP_STRIDE`` = ``cfg_frame_stride``). Thresholds come from the engine model's spectra
+(``expect.hex``) so that warnings and alarms set and clear. The memory answers three spectrum
+writes with SLVERR or DECERR: their spectra must be bad. The scoreboard checks each engine
+write against the engine model's spectrum of that frame, then the alarm against the model run
+on those spectra.
+
+=========  ========================================================================
+test       figures
+=========  ========================================================================
+sys_dct    32 frames, 32 tap decisions at X + 10, 3 bad, warnings and alarms rise
+sys_fir    the same with the FIR program
+=========  ========================================================================
+
+4. Unit tests (``tb/bea/unit/<unit>/``, seeds 1 and 2)
+======================================================
+
+==============  =============================================================================
+unit            reference and stimulus
+==============  =============================================================================
+bea_rst_sync    asynchronous assert, release at the second edge, random phases
+bea_ram         array model, random masks, both read ports
+bea_in          framing reference: tokens, closes, bad, ok over gap cycles, SEQ, ready after
+                a tap B; resets inside spectra
+bea_axitap      ``bea_tap_ref`` every cycle under the driver's good and bad items, settings
+                and enables changing, resets; back-to-back run of 16 tokens
+bea_energy      64-bit sums of squares per band, full scale, early closes, closes without a
+                pair; result five edges after the close token
+bea_avg         average and max-hold formulas, PRIMED, MAXCLR at every distance from U, bad
+                frames, EN toggles
+bea_avg_clr     as bea_avg, with MAXCLR written again while a clear is pending (a clear at
+                U - 1 or U must stay for the next spectrum)
+bea_level       level table at, under and over thresholds, debounce 1..15, BEN 0, CLR above
+                SET, EN clears
+bea_mem         array model of BAND, thresholds, ENERGY, AVG, MAX rows and APB words
+bea_regs        register-map model: PSLVERR rules, PRDATA timing, strobes, W1C against sets,
+                RC counters, TAP_CNT, MAXCLR and band-register ports, ``bea_irq``
+==============  =============================================================================
+
+5. Cover points (``bea_top_cover``, Verilator top tests)
+========================================================
+
+==========================  ==============================================================
+cover point                 situation
+==========================  ==============================================================
+``c_dec_good``              a good spectrum decided
+``c_dec_bad``               a bad spectrum decided (strobe with ``bea_dec_bad``)
+``c_warn_rise``             a warning pin rises
+``c_warn_fall``             a warning pin falls
+``c_alarm_rise``            an alarm pin rises
+``c_alarm_fall``            an alarm pin falls
+``c_irq_rise``              ``bea_irq`` rises
+``c_stream_stall``          a stream bin waits for ``bea_in_ready``
+``c_tap_w_b2b``             pair tokens of the tap on consecutive cycles
+``c_b_then_w``              a W beat in the cycle after a B handshake
+``c_sources_adjacent``      a stream result the cycle after a tap result
+``c_both_tokens``           stream and tap tokens in one cycle
+``c_pslverr``               an access ending with PSLVERR
+``c_seq_err``               a stream protocol error
+``c_outside``               a burst outside every slot
+``c_overlap``               a burst opening while one is outstanding
+``c_stray``                 a B with no burst outstanding
+``c_maxclr``                a MAXCLR write
+==========================  ==============================================================
