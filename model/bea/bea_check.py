@@ -21,7 +21,7 @@ Every decision strobe, pin, bea_irq and bea_in_ready edge and every APB read and
 compared with model/bea/bea_model.py. With --engine, every spectrum the engine wrote must be
 the engine model's (expect.hex of the case) in the engine's frame order, so that the alarm
 model runs on the engine model's spectra. Prints "TEST PASSED" with the figures, or the first
-mismatches and exits 1.
+mismatches and "TEST FAILED" and exits 1.
 """
 
 import argparse
@@ -213,7 +213,7 @@ def main(argv):
         blk.run(sorted(rec.events, key=lambda ev: (ev[0], ev[1])), rec.end)
     except m.ModelError as exc:
         print("bea_check %s: model cannot decide the run: %s" % (args.test, exc))
-        print("bea_check %s: FAIL" % args.test)
+        print("TEST FAILED: %s (undecided)" % args.test)
         return 1
     errors = []
     compare(rec, blk, errors)
@@ -268,7 +268,7 @@ def main(argv):
         for line in errors[:MAX_REPORT * 2]:
             print("bea_check %s: %s" % (args.test, line))
         print("bea_check %s: %s" % (args.test, text))
-        print("bea_check %s: FAIL" % args.test)
+        print("TEST FAILED: %s" % args.test)
         return 1
     lat_text = ""
     for source in ("in", "tap"):

@@ -58,7 +58,7 @@ $(SYS_RUNS): sys-run/%:
 	  rc=$$?; \
 	else rc=1; tail -20 $$log; fi; \
 	if [ $$rc -ne 0 ] || ! grep -q "TEST PASSED" $$chk 2>/dev/null; then \
-	  tail -12 $$chk 2>/dev/null; echo "system $$t: FAIL"; \
-	  if $(call is_known,sys-$$t); then echo "system $$t: KNOWN FAIL"; exit 0; fi; \
+	  tail -12 $$chk 2>/dev/null; echo "top sys vl $$t: FAIL"; \
+	  if $(call is_known,sys-$$t); then echo "top sys vl $$t: KNOWN FAIL"; exit 0; fi; \
 	  exit 1; fi; \
-	echo "system $$t: $$(grep 'TEST PASSED' $$chk) ($$(grep -o 'checks=[0-9]*' $$log) in the bench)"
+	echo "top sys vl $$t: $$(grep 'TEST PASSED' $$chk) ($$(grep -o 'checks=[0-9]*' $$log) in the bench)"

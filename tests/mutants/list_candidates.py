@@ -36,6 +36,15 @@ SDF_CONTROL_WORD = re.compile(
 # Companion blocks: name -> (control units, data-word pattern inside them, control-word pattern
 # inside the other units). Each block adds its own entry.
 BLOCK_RULES = {}
+# Band-energy alarm: the stream, tap, level and register units are control, except their
+# data-word moves (bins, beat data, read and write words, slot addresses); energy, average,
+# storage and wrapper are datapath, except their valid, enable, close, flag and clear logic.
+BLOCK_RULES["bea"] = (
+    {"bea_in", "bea_axitap", "bea_level", "bea_regs", "bea_rst_sync", "bea_top"},
+    re.compile(r"(_x0|_x1|_bin\b|_data|_wdata|prdata|_idx|_slot|_base|_stride|_merged|_word|"
+               r"_energy|_avg_q|_rd_data)"),
+    re.compile(r"(_valid|_vld|_en\b|_en_|_wr_en|_close|_ok\b|_ok_|_bad|_primed|_clr|_take|"
+               r"rst_n|^if\b|_upd)"))
 # Branch conditions of a control unit are control whatever they test.
 BRANCH = re.compile(r"^(if|else if|end else if)\b")
 
