@@ -163,3 +163,36 @@ cover point                 situation
 ``c_stray``                 a B with no burst outstanding
 ``c_maxclr``                a MAXCLR write
 ==========================  ==============================================================
+
+6. Proofs (``formal/bea.mk``) and their twins
+=============================================
+
+Each proof is a SymbiYosys k-induction over a wrapper that holds a reference written from the
+specification; its lemmas tie the reference's state to the unit's and are proved with it. Each
+property also runs as concurrent SVA in Verilator under the unit test's stimulus.
+
+=============  ================================================================  ========================
+proof          property                                                          twin (bench)
+=============  ================================================================  ========================
+``bea_tap``    every W beat a tracked burst takes becomes a pair token with its  ``bea_tap_chk``
+               beat number, bins and channel (the tap never loses a beat); every (``formal_sva_axitap``,
+               close with the burst's bad and ok flags; outside, overlap and     also bound in every top
+               stray flags; for any bus input and settings                       and system run)
+``bea_level``  the level table for every band and level: set at or over          ``bea_level_formal_sva``
+               16 x SET after N_SET good spectra, clear under 16 x CLR after     (``formal_sva_level``)
+               N_CLR, bad spectra neither count nor break a run, BEN 0 and EN 0
+               hold ACT and RUN at 0; pins the OR of the bands; decision strobe
+``bea_regs``   PREADY 1; PRDATA and PSLVERR 0 outside the access phase;          ``bea_regs_formal_sva``
+               PSLVERR exactly for the refused accesses of 9.1 (merged word for  (``formal_sva_regs``)
+               the ranges); no setting change or downstream write on PSLVERR;
+               CTRL writes with strobes; the master follows the protocol
+=============  ================================================================  ========================
+
+7. Mutants (``tests/mutants/mutants.tsv``, rows BC01..BC05, BD01..BD05)
+========================================================================
+
+Ten one-line faults drawn with ``shuf`` from ``tests/mutants/candidates_bea.txt`` (written by
+``tests/mutants/list_candidates.py --block bea``), five control and five datapath, each applied
+to a copy and run against its named target; BC03 and BD04 (reset values of flops read only
+with their valid bit) survive their tests and are proved equivalent by
+``tests/mutants/eqy/BC03.sh`` and ``BD04.sh``.

@@ -233,6 +233,10 @@ def main(argv):
         best = max(best, run)
         prev = edge
     figs["w_run"] = best
+    # W beats per 100 cycles from the first beat to the last (two bins per beat)
+    beat_edges = sorted(ev[0] for ev in rec.events if ev[2] == "beat")
+    figs["w_per_100"] = (100 * len(beat_edges) // (beat_edges[-1] - beat_edges[0] + 1)
+                         if beat_edges else 0)
     figs["bins"] = rec.counts.get("S", 0)
     figs["apb"] = rec.counts.get("R", 0) + rec.counts.get("W", 0)
     # every processed spectrum decided at X + 9 (stream) or X + 10 (tap), measured
@@ -259,7 +263,8 @@ def main(argv):
             errors.append("unparsed target %s" % spec)
     keys = ("decisions", "good", "bad", "dropped", "lat_in_n", "lat_tap_n", "warn_rises",
             "alarm_rises", "thr_at", "thr_below", "seq_err", "outside", "overlap", "stray",
-            "maxclr_taken", "reads", "writes", "slverr", "resets", "tap_beats", "w_run", "bins",
+            "maxclr_taken", "reads", "writes", "slverr", "resets", "tap_beats", "w_run", "w_per_100",
+            "bins",
             "bad_in", "bad_tap", "irq_rises")
     text = " ".join("%s=%d" % (k, figs[k]) for k in keys)
     if args.engine:
