@@ -42,6 +42,7 @@ class Spectrum:
         self.bad = False
         self.energies = None
         self.avgs = None
+        self.dec = None  # decision edge D
 
 
 class Block:
@@ -91,6 +92,12 @@ class Block:
     def reset(self, edge):
         """rst_n asserted after edge: every control flop clears, in-flight work is lost."""
         self.fig["resets"] += 1
+        # a strobe set at this very edge is cleared by the reset before anyone samples it
+        for dec in self.decisions:
+            if dec[0] == edge:
+                self.fig["bad" if dec[2] else "good"] -= 1
+        self.decisions = [dec for dec in self.decisions if dec[0] != edge]
+        self.spectra = [spec for spec in self.spectra if spec.dec != edge]
         self.heap = [ev for ev in self.heap if ev[1] != PH_PIPE
                      and ev[3] != "irq"]
         heapq.heapify(self.heap)
@@ -501,6 +508,7 @@ class Block:
         """Edge D: levels, pins, decision strobe (sections 5.3, 7)."""
         c = spec.chan
         self.decisions.append((dd, c, int(spec.bad)))
+        spec.dec = dd
         self.spectra.append(spec)
         if spec.bad:
             self.fig["bad_" + spec.source] += 1

@@ -168,13 +168,13 @@ module bea_tap_ref (
       ref_tok_ok_q <= s1_tok_ok_q;
       if (ref_take) begin
         s1_tok_idx_q <= beat_n[3:0];
-        s1_tok_x0_q <= tap_wdata[15:0];
-        s1_tok_x1_q <= tap_wdata[31:16];
+        s1_tok_x0_q  <= tap_wdata[15:0];
+        s1_tok_x1_q  <= tap_wdata[31:16];
       end
       if (ref_take || (close && use_q)) s1_tok_chan_q <= cur_chan;
       if (close && use_q) begin
         s1_tok_bad_q <= close_bad;
-        s1_tok_ok_q <= cur_ok;
+        s1_tok_ok_q  <= cur_ok;
       end
       if (trk_open) begin
         trk_q   <= 1'b1;

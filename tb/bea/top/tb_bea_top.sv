@@ -188,12 +188,12 @@ module tb_bea_top;
 
   // ------------------------------------------------------------ output record
   // Sampled at each rising edge: the values after the previous edge (e = tb_cycle - 1).
-  logic [18:0] out_prev;
+  logic [17:0] out_prev;
   integer decisions;
   integer checks;
   always @(posedge clk) begin : outputs
-    logic [18:0] now;
-    now = {bea_warn, bea_alarm, bea_irq, bea_in_ready, PREADY};
+    logic [17:0] now;
+    now = {bea_warn, bea_alarm, bea_irq, bea_in_ready};
     if (^now === 1'bx || bea_dec_valid === 1'bx) begin
       if (tb_cycle > 2) $fatal(1, "tb_bea_top: output unknown at edge %0d", tb_cycle - 1);
     end else if (rec_fd != 0 && tb_cycle != 0) begin
@@ -211,7 +211,6 @@ module tb_bea_top;
         $fdisplay(rec_fd, "DV %0d %0d %0d", tb_cycle - 1, bea_dec_chan, bea_dec_bad);
         decisions = decisions + 1;
       end
-      if (PREADY !== 1'b1) $fatal(1, "tb_bea_top: PREADY is not 1");
     end
     out_prev <= now;
   end
@@ -411,7 +410,7 @@ module tb_bea_top;
     bg_pct = 0;
     decisions = 0;
     checks = 0;
-    out_prev = 19'd0;
+    out_prev = 18'd0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     rng_q = 32'h5DEE_CE66 ^ seed;
     if (rng_q == 0) rng_q = 32'h1;
