@@ -18,7 +18,6 @@ module bea_level_props (
     input logic [ 511:0] mem_warn_row,
     input logic [ 511:0] mem_alarm_row
 );
-  logic [ 2:0] lvl_rd_chan;
   logic [63:0] lvl_warn_q;
   logic [63:0] lvl_alarm_q;
   logic [ 7:0] lvl_pin_warn_q;
@@ -89,8 +88,6 @@ module bea_level_props (
   a_dec :
   assert property (@(posedge clk) !rst_n || (lvl_dec_valid_q == r_dec_valid &&
       (!r_dec_valid || {lvl_dec_chan_q, lvl_dec_bad_q} == {r_dec_chan, r_dec_bad})));
-  a_rd_chan :
-  assert property (@(posedge clk) lvl_rd_chan == avg_out_chan_q);
 
   // ------------------------------------------------------------ lemmas
   l_runs :

@@ -1,5 +1,6 @@
-// Formal property wrapper of bea_regs (band-energy alarm specification, section 9.1): PREADY
-// is 1; PRDATA and PSLVERR are 0 outside the access phase; PSLVERR exactly for an address
+// Formal property wrapper of bea_regs (band-energy alarm specification, section 9.1): one
+// wait state (PREADY 1 exactly in the second access cycle); PRDATA and PSLVERR are 0 outside
+// that cycle; PSLVERR exactly for an address
 // outside the map or misaligned, a write to a read-only register, a locked band or tap
 // setting, TAP_CHANS outside 1..8 or a BAND with a debounce count 0 (on the merged word);
 // an access with PSLVERR changes no setting and writes nothing downstream; a legal CTRL write
@@ -34,9 +35,8 @@ module bea_regs_props (
   logic        PREADY;
   logic        PSLVERR;
   logic        regs_mem_wr_en;
-  logic [ 2:0] regs_mem_chan;
-  logic [ 2:0] regs_mem_band;
-  logic [ 2:0] regs_mem_reg;
+  logic [63:0] regs_mem_word_q;
+  logic [ 2:0] regs_mem_reg_q;
   logic [31:0] regs_mem_wr_data;
   logic        regs_irq_q;
   logic        regs_maxclr_wr;
@@ -57,22 +57,25 @@ module bea_regs_props (
 
   // ------------------------------------------------------------ APB master (protocol)
   logic        p_setup;
+  logic        p_wait;  // the previous cycle was an access cycle without PREADY
   logic [48:0] p_ctl;
   logic [35:0] p_mem;
   always @(posedge clk) begin
     p_setup <= rst_n && PSEL && !PENABLE;
+    p_wait  <= rst_n && PSEL && PENABLE && !PREADY;
     p_ctl   <= {PWRITE, PADDR, PWDATA, PSTRB};
     p_mem   <= mem_apb_rd_data;
   end
   always_comb if (!past_valid) assume (!rst_n);
-  // a setup phase is followed by its access phase with the same address, control and data
+  // a setup phase is followed by its access phase, which holds until PREADY, with the same
+  // address, control and data
   always_comb
-    assume (!(past_valid && p_setup) || (PSEL && PENABLE && rst_n &&
-                      {PWRITE, PADDR, PWDATA, PSTRB} == p_ctl));
-  // PENABLE only after a setup phase (PREADY is 1: one access cycle)
-  always_comb assume (!(PSEL && PENABLE) || (past_valid && p_setup));
-  // the band word bea_mem shows for the address holds through the transfer
-  always_comb assume (!(past_valid && p_setup) || mem_apb_rd_data == p_mem);
+    assume (!(past_valid && (p_setup || p_wait)) || (PSEL && PENABLE && rst_n &&
+            {PWRITE, PADDR, PWDATA, PSTRB} == p_ctl));
+  // PENABLE only after a setup phase or a wait cycle
+  always_comb assume (!(PSEL && PENABLE) || (past_valid && (p_setup || p_wait)));
+  // the word bea_mem shows for the registered select holds through the access phase
+  always_comb assume (!(past_valid && p_wait) || mem_apb_rd_data == p_mem);
 
   // ------------------------------------------------------------ access rules
   logic [31:0] mask;
@@ -98,7 +101,9 @@ module bea_regs_props (
   assign exp_err = !in_map || (PWRITE && (read_only || locked || range_bad));
 
   logic access;
+  logic done;  // the cycle that ends the access phase
   assign access = PSEL && PENABLE;
+  assign done   = access && PREADY;
 
   logic [89:0] settings;
   logic [89:0] prev_settings;
@@ -110,26 +115,37 @@ module bea_regs_props (
   };
   always @(posedge clk) begin
     prev_settings <= settings;
-    prev_err_access <= rst_n && access && PSLVERR;
-    prev_ctrl_write <= rst_n && access && PWRITE && !PSLVERR && PADDR == 12'h004;
+    prev_err_access <= rst_n && done && PSLVERR;
+    prev_ctrl_write <= rst_n && done && PWRITE && !PSLVERR && PADDR == 12'h004;
     prev_ctrl_merged <= ({15'd0, regs_tap_en, regs_src, regs_en} & ~mask) | (PWDATA & mask);
   end
 
   a_pready :
-  assert property (@(posedge clk) PREADY == 1'b1);
+  assert property (@(posedge clk) !rst_n || PREADY == (past_valid && p_wait));
   a_quiet :
-  assert property (@(posedge clk) !rst_n || access || (PRDATA == 32'd0 && !PSLVERR));
+  assert property (@(posedge clk) !rst_n || done || (PRDATA == 32'd0 && !PSLVERR));
   a_err :
-  assert property (@(posedge clk) !rst_n || !access || PSLVERR == exp_err);
+  assert property (@(posedge clk) !rst_n || !done || PSLVERR == exp_err);
   a_err_data :
-  assert property (@(posedge clk) !rst_n || !access || !(PSLVERR || PWRITE) || PRDATA == 32'd0);
+  assert property (@(posedge clk) !rst_n || !done || !(PSLVERR || PWRITE) || PRDATA == 32'd0);
   a_err_no_write :
   assert property (@(posedge clk) !rst_n || !(access && PSLVERR) ||
       (!regs_mem_wr_en && !regs_maxclr_wr));
+  a_no_early_write :
+  assert property (@(posedge clk) !rst_n || done || (!regs_mem_wr_en && !regs_maxclr_wr));
   a_err_no_change :
   assert property (@(posedge clk) !rst_n || !(past_valid && prev_err_access) ||
       settings == prev_settings);
   a_ctrl_write :
   assert property (@(posedge clk) !rst_n || !(past_valid && prev_ctrl_write) ||
       {regs_tap_en, regs_src, regs_en} == prev_ctrl_merged[16:0]);
+
+  // ------------------------------------------------------------ lemmas
+  // the transfer registered at the end of setup, and the write judged in the first cycle
+  l_held :
+  assert property (@(posedge clk) !rst_n || !access ||
+      {u_dut.regs_addr_q, u_dut.regs_write_q, u_dut.regs_wdata_q, u_dut.regs_strb_q} ==
+      {PADDR, PWRITE, PWDATA, PSTRB});
+  l_go :
+  assert property (@(posedge clk) !rst_n || u_dut.regs_wr_go_q == (done && PWRITE && !PSLVERR));
 endmodule

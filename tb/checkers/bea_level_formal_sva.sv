@@ -12,7 +12,6 @@ module bea_level_formal_sva (
     input logic [2047:0] mem_band_cfg,
     input logic [ 511:0] mem_warn_row,
     input logic [ 511:0] mem_alarm_row,
-    input logic [   2:0] lvl_rd_chan,
     input logic [  63:0] lvl_warn_q,
     input logic [  63:0] lvl_alarm_q,
     input logic [   7:0] lvl_pin_warn_q,
@@ -65,7 +64,4 @@ module bea_level_formal_sva (
       (r_dec_valid -> {lvl_dec_chan_q, lvl_dec_bad_q} == {r_dec_chan, r_dec_bad}))
   else $error("bea_level_formal_sva: decision strobe");
 
-  a_rd_chan :
-  assert property (@(posedge clk) lvl_rd_chan == avg_out_chan_q)
-  else $error("bea_level_formal_sva: lvl_rd_chan");
 endmodule

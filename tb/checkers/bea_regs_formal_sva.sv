@@ -1,5 +1,6 @@
 // Concurrent-SVA twin of the register-bank proof (formal/bea_regs_props.sv), bound in
-// bea_regs: PREADY 1, PRDATA and PSLVERR 0 outside the access phase, PSLVERR exactly for the
+// bea_regs: one wait state (PREADY 1 exactly in the second access cycle), PRDATA and PSLVERR
+// 0 outside that cycle, PSLVERR exactly for the
 // refused accesses of section 9.1, no setting change or downstream write on PSLVERR, CTRL
 // writes with strobes.
 module bea_regs_formal_sva (
@@ -33,11 +34,13 @@ module bea_regs_formal_sva (
   logic range_bad;
   logic exp_err;
   logic access;
+  logic done;
   logic [89:0] settings;
   logic [31:0] ctrl_merged;
   assign ctrl_merged = ({15'd0, regs_tap_en, regs_src, regs_en} & ~mask) | (PWDATA & mask) &
       32'h0001_FFFF;
   assign access = PSEL && PENABLE;
+  assign done = access && PREADY;
   assign mask = {{8{PSTRB[3]}}, {8{PSTRB[2]}}, {8{PSTRB[1]}}, {8{PSTRB[0]}}};
   assign in_map = PADDR[1:0] == 2'b00 && (PADDR[11] || PADDR <= 12'h024 ||
                                           (PADDR >= 12'h040 && PADDR < 12'h0A0));
@@ -56,20 +59,23 @@ module bea_regs_formal_sva (
   };
 
   a_pready :
-  assert property (@(posedge clk) PREADY == 1'b1)
-  else $error("bea_regs_formal_sva: PREADY not 1");
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 PREADY == $past(access && !PREADY))
+  else $error("bea_regs_formal_sva: PREADY %b, one wait state expected", PREADY);
 
   a_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) !access |-> PRDATA == 0 && !PSLVERR)
-  else $error("bea_regs_formal_sva: PRDATA or PSLVERR outside the access phase");
+  assert property (@(posedge clk) disable iff (!rst_n) !done |-> PRDATA == 0 && !PSLVERR)
+  else $error("bea_regs_formal_sva: PRDATA or PSLVERR outside the second access cycle");
 
   a_err :
-  assert property (@(posedge clk) disable iff (!rst_n) access |-> PSLVERR == exp_err)
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> PSLVERR == exp_err)
   else $error("bea_regs_formal_sva: PSLVERR %b at 0x%03h, rules say %b", PSLVERR, PADDR, exp_err);
 
+  a_no_early_write :
+  assert property (@(posedge clk) disable iff (!rst_n) !done |-> !regs_mem_wr_en && !regs_maxclr_wr)
+  else $error("bea_regs_formal_sva: a downstream write outside the cycle ending the access");
+
   a_err_data :
-  assert property (@(posedge clk) disable iff (!rst_n) access && (PSLVERR || PWRITE) |->
-      PRDATA == 0)
+  assert property (@(posedge clk) disable iff (!rst_n) done && (PSLVERR || PWRITE) |-> PRDATA == 0)
   else $error("bea_regs_formal_sva: PRDATA not 0 on an error or a write");
 
   a_err_no_write :
@@ -78,12 +84,12 @@ module bea_regs_formal_sva (
   else $error("bea_regs_formal_sva: a refused access wrote downstream");
 
   a_err_no_change :
-  assert property (@(posedge clk) disable iff (!rst_n) access && PSLVERR |=> $stable(settings))
+  assert property (@(posedge clk) disable iff (!rst_n) done && PSLVERR |=> $stable(settings))
   else $error("bea_regs_formal_sva: a refused access changed a setting");
 
   a_ctrl_write :
   assert property (@(posedge clk) disable iff (!rst_n)
-      access && PWRITE && !PSLVERR && PADDR == 12'h004 |=>
+      done && PWRITE && !PSLVERR && PADDR == 12'h004 |=>
       {15'd0, regs_tap_en, regs_src, regs_en} == $past(
       ctrl_merged
   ))

@@ -12,6 +12,7 @@ module tb_bea_avg;
   logic [2:0] top_frm_chan;
   logic top_frm_bad;
   logic [287:0] top_frm_energy;
+  logic [63:0] top_frm_row;
   logic [7:0] regs_en;
   logic regs_maxclr_wr;
   logic [2:0] regs_maxclr_chan;
@@ -19,9 +20,7 @@ module tb_bea_avg;
   logic [2047:0] mem_band_cfg;
   logic [287:0] mem_avg_row;
   logic [287:0] mem_max_row;
-  logic [2:0] avg_rd_chan;
-  logic avg_wr_en;
-  logic [2:0] avg_wr_chan;
+  logic [63:0] avg_wr_sel;
   logic [287:0] avg_wr_e;
   logic [287:0] avg_wr_avg;
   logic [287:0] avg_wr_max;
@@ -31,17 +30,24 @@ module tb_bea_avg;
   logic [2:0] avg_out_chan_q;
   logic avg_out_bad_q;
   logic [287:0] avg_out_avg_q;
+  logic [127:0] avg_out_sel;
 
   bea_avg u_dut (.*);
 
   // ------------------------------------------------------------ bea_mem model (rows)
   logic [35:0] m_avg[0:7][0:7];
   logic [35:0] m_max[0:7][0:7];
+  // the rows selected by top_frm_row: column b is the OR over the selected rows
   always_comb begin
     integer b;
-    for (b = 0; b < 8; b = b + 1) begin
-      mem_avg_row[36*b+:36] = m_avg[avg_rd_chan][b];
-      mem_max_row[36*b+:36] = m_max[avg_rd_chan][b];
+    integer r;
+    mem_avg_row = '0;
+    mem_max_row = '0;
+    for (r = 0; r < 8; r = r + 1)
+    for (b = 0; b < 8; b = b + 1)
+    if (top_frm_row[8*r+b]) begin
+      mem_avg_row[36*b+:36] = mem_avg_row[36*b+:36] | m_avg[r][b];
+      mem_max_row[36*b+:36] = mem_max_row[36*b+:36] | m_max[r][b];
     end
   end
 
@@ -88,10 +94,13 @@ module tb_bea_avg;
       end
       // edge U of the frame taken two edges ago: the row write happens at this edge
       if (upd_edge == tb_cycle) begin
-        check(avg_wr_en == !upd_bad, $sformatf(
-              "avg_wr_en %b for a %s frame", avg_wr_en, upd_bad ? "bad" : "good"));
+        check(avg_wr_sel == (upd_bad ? 64'd0 : 64'hFF << (8 * upd_chan)), $sformatf(
+              "avg_wr_sel %h for a %s frame of channel %0d",
+              avg_wr_sel,
+              upd_bad ? "bad" : "good",
+              upd_chan
+              ));
         if (!upd_bad) begin
-          check(avg_wr_chan == upd_chan, "avg_wr_chan");
           for (b = 0; b < 8; b = b + 1) begin
             a = mem_band_cfg[32*(8*upd_chan+b)+11+:3];
             exp_avg = primed[upd_chan] ? new_avg(m_avg[upd_chan][b], upd_e[b], a) : upd_e[b];
@@ -128,7 +137,7 @@ module tb_bea_avg;
           if (regs_en[upd_chan]) primed[upd_chan] = 1'b1;
           updates = updates + 1;
         end else begin
-          check(avg_wr_en == 1'b0, "row write for a bad frame");
+          check(avg_wr_sel == 64'd0, "row write for a bad frame");
           bad_frames = bad_frames + 1;
         end
         out_pending = 1'b1;
@@ -136,11 +145,11 @@ module tb_bea_avg;
         out_bad = upd_bad;
         upd_edge = -1;
       end else begin
-        check(avg_wr_en == 1'b0, "row write without a frame");
+        check(avg_wr_sel == 64'd0, "row write without a frame");
       end
       // a frame presented in this cycle (a1 at this edge, U at the next)
       if (top_frm_valid) begin
-        check(avg_rd_chan == top_frm_chan, "avg_rd_chan");
+        // (the rows are read through top_frm_row)
         upd_edge = tb_cycle + 1;
         upd_chan = top_frm_chan;
         upd_bad  = top_frm_bad;
@@ -172,6 +181,10 @@ module tb_bea_avg;
       end
       check(avg_clr_q == clr_exp, $sformatf("clears pending %h, expected %h", avg_clr_q, clr_exp));
       check(avg_out_valid_q == out_pending, "avg_out_valid_q");
+      if (!out_pending) check(avg_out_sel == 128'd0, "threshold row selects without a result");
+      else if (!out_bad)
+        check(avg_out_sel == (128'hFFFF << (16 * out_chan)), $sformatf(
+              "threshold row selects %h for channel %0d", avg_out_sel, out_chan));
       if (out_pending) begin
         check(avg_out_chan_q == out_chan && avg_out_bad_q == out_bad, "avg_out channel, bad");
         if (!out_bad)
@@ -208,6 +221,7 @@ module tb_bea_avg;
     top_frm_chan = 3'd0;
     top_frm_bad = 1'b0;
     top_frm_energy = '0;
+    top_frm_row = '0;
     regs_en = 8'hFF;
     regs_maxclr_wr = 1'b0;
     regs_maxclr_chan = 3'd0;
@@ -219,13 +233,18 @@ module tb_bea_avg;
     rst_n = 1'b1;
     for (n = 0; n < 6000; n = n + 1) begin
       @(posedge clk);
-      top_frm_valid  <= 1'b0;
+      top_frm_valid <= 1'b0;
+      top_frm_chan <= 3'd0;
+      top_frm_bad <= 1'b0;
+      top_frm_energy <= '0;
+      top_frm_row <= 64'd0;
       regs_maxclr_wr <= 1'b0;
       c = rnd() % 8;
       if (rnd() % 100 < 45 && tb_cycle - last_seen[c] >= 17) begin
         last_seen[c] = tb_cycle;
         top_frm_valid <= 1'b1;
         top_frm_chan  <= c;
+        top_frm_row   <= 64'hFF << (8 * c);
         top_frm_bad   <= rnd() % 100 < 10;
         for (b = 0; b < 8; b = b + 1) top_frm_energy[36*b+:36] <= rnd_energy();
       end

@@ -1,8 +1,9 @@
 // Unit test of bea_energy (band-energy alarm specification, sections 5.1, 7 and 10.4): pair
 // tokens of random spectra (full-scale -32768 bins included, early closes, closes without a
 // pair, back-to-back spectra of changing channels, gaps) against sums of squares computed
-// here in 64-bit integers per band range of the token's channel; every frame result five edges
-// after its close token, with the close's channel, bad and ok flags.
+// here in 64-bit integers per band range of the token's channel; a frame result five edges
+// after each close token with ok (a close without ok gives none), with the close's channel and
+// bad flag and the row selects of its channel; every result field 0 without a result.
 `timescale 1ns / 1ps
 module tb_bea_energy;
   `include "bea_unit.svh"
@@ -18,8 +19,8 @@ module tb_bea_energy;
   logic en_res_valid_q;
   logic [2:0] en_res_chan_q;
   logic en_res_bad_q;
-  logic en_res_ok_q;
   logic [287:0] en_res_energy_q;
+  logic [63:0] en_res_row_q;
 
   bea_energy u_dut (
       .clk            (clk),
@@ -36,8 +37,8 @@ module tb_bea_energy;
       .en_res_valid_q (en_res_valid_q),
       .en_res_chan_q  (en_res_chan_q),
       .en_res_bad_q   (en_res_bad_q),
-      .en_res_ok_q    (en_res_ok_q),
-      .en_res_energy_q(en_res_energy_q)
+      .en_res_energy_q(en_res_energy_q),
+      .en_res_row_q   (en_res_row_q)
   );
 
   longint sums[0:7];
@@ -78,7 +79,7 @@ module tb_bea_energy;
             2 * tok_idx + 1, tok_x1, b, tok_chan
         );
       if (tok_close) begin
-        exp_valid[slot] = 1'b1;
+        exp_valid[slot] = tok_ok;
         exp_chan[slot] = tok_chan;
         exp_bad[slot] = tok_bad;
         exp_ok[slot] = tok_ok;
@@ -100,13 +101,16 @@ module tb_bea_energy;
             "result valid %b, expected %b", en_res_valid_q, exp_valid[slot]));
       if (exp_valid[slot]) begin
         results = results + 1;
-        check(
-            {en_res_chan_q, en_res_bad_q, en_res_ok_q} ==
-                  {exp_chan[slot], exp_bad[slot], exp_ok[slot]},
-            "result channel, bad, ok");
+        check({en_res_chan_q, en_res_bad_q} == {exp_chan[slot], exp_bad[slot]},
+              "result channel, bad");
+        check(en_res_row_q == (64'hFF << (8 * exp_chan[slot])), $sformatf(
+              "row selects %h for channel %0d", en_res_row_q, exp_chan[slot]));
         for (b = 0; b < 8; b = b + 1)
         check(en_res_energy_q[36*b+:36] == exp_e[slot][b][35:0], $sformatf(
               "band %0d energy %0d, expected %0d", b, en_res_energy_q[36*b+:36], exp_e[slot][b]));
+      end else begin
+        check({en_res_chan_q, en_res_bad_q, en_res_energy_q, en_res_row_q} == 0,
+              "result fields not 0 without a result");
       end
     end
   end
@@ -197,7 +201,7 @@ module tb_bea_energy;
     @(posedge clk);
     idle_token();
     repeat (10) @(posedge clk);
-    check(results > 1400 && full_scale > 100, "too few results");
+    check(results > 1100 && full_scale > 100, "too few results");
     pass("bea_energy");
   end
 endmodule

@@ -14,7 +14,6 @@ module tb_bea_level;
   logic [2047:0] mem_band_cfg;
   logic [511:0] mem_warn_row;
   logic [511:0] mem_alarm_row;
-  logic [2:0] lvl_rd_chan;
   logic [63:0] lvl_warn_q;
   logic [63:0] lvl_alarm_q;
   logic [7:0] lvl_pin_warn_q;
@@ -30,10 +29,10 @@ module tb_bea_level;
   always_comb begin
     integer b;
     for (b = 0; b < 8; b = b + 1) begin
-      mem_warn_row[64*b+:32] = thr[lvl_rd_chan][b][0];
-      mem_warn_row[64*b+32+:32] = thr[lvl_rd_chan][b][1];
-      mem_alarm_row[64*b+:32] = thr[lvl_rd_chan][b][2];
-      mem_alarm_row[64*b+32+:32] = thr[lvl_rd_chan][b][3];
+      mem_warn_row[64*b+:32] = thr[avg_out_chan_q][b][0];
+      mem_warn_row[64*b+32+:32] = thr[avg_out_chan_q][b][1];
+      mem_alarm_row[64*b+:32] = thr[avg_out_chan_q][b][2];
+      mem_alarm_row[64*b+32+:32] = thr[avg_out_chan_q][b][3];
     end
   end
 

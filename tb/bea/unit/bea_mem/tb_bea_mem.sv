@@ -1,30 +1,63 @@
 // Unit test of bea_mem (band-energy alarm specification, sections 6 and 10.7): BAND registers
-// from reset (0x1111_03E0) and APB writes, thresholds, the ENERGY, AVG and MAX rows written by
-// bea_avg, against an array model: the APB read word of every register, the averaging unit's
-// rows, the level unit's threshold rows and the packed BAND settings, every cycle.
+// from reset (0x1111_03E0) and APB writes through the one-hot word select, thresholds, the
+// ENERGY, AVG and MAX rows written by bea_avg's word selects, against an array model: the APB
+// read word of every register, the rows selected for the averaging unit (top_frm_row) and for
+// the level unit (avg_out_sel), zero without a select, and the packed BAND settings.
 `timescale 1ns / 1ps
 module tb_bea_mem;
   `include "bea_unit.svh"
   logic regs_mem_wr_en;
-  logic [2:0] regs_mem_chan;
+  logic [63:0] regs_mem_word_q;
+  logic [2:0] regs_mem_reg_q;
+  logic [2:0] regs_mem_chan;  // the bench's view of the one-hot word
   logic [2:0] regs_mem_band;
+  logic regs_mem_any;
   logic [2:0] regs_mem_reg;
   logic [31:0] regs_mem_wr_data;
   logic [35:0] mem_apb_rd_data;
   logic [2047:0] mem_band_cfg;
+  logic [63:0] top_frm_row;
   logic [2:0] avg_rd_chan;
+  logic avg_rd_any;
   logic [287:0] mem_avg_row;
   logic [287:0] mem_max_row;
+  logic [63:0] avg_wr_sel;
   logic avg_wr_en;
   logic [2:0] avg_wr_chan;
   logic [287:0] avg_wr_e;
   logic [287:0] avg_wr_avg;
   logic [287:0] avg_wr_max;
+  logic [127:0] avg_out_sel;
   logic [2:0] lvl_rd_chan;
+  logic lvl_rd_any;
   logic [511:0] mem_warn_row;
   logic [511:0] mem_alarm_row;
 
-  bea_mem u_dut (.*);
+  bea_mem u_dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .regs_mem_wr_en  (regs_mem_wr_en),
+      .regs_mem_word_q (regs_mem_word_q),
+      .regs_mem_reg_q  (regs_mem_reg_q),
+      .regs_mem_wr_data(regs_mem_wr_data),
+      .mem_apb_rd_data (mem_apb_rd_data),
+      .mem_band_cfg    (mem_band_cfg),
+      .top_frm_row     (top_frm_row),
+      .mem_avg_row     (mem_avg_row),
+      .mem_max_row     (mem_max_row),
+      .avg_wr_sel      (avg_wr_sel),
+      .avg_wr_e        (avg_wr_e),
+      .avg_wr_avg      (avg_wr_avg),
+      .avg_wr_max      (avg_wr_max),
+      .avg_out_sel     (avg_out_sel),
+      .mem_warn_row    (mem_warn_row),
+      .mem_alarm_row   (mem_alarm_row)
+  );
+  assign regs_mem_word_q = regs_mem_any ? 64'd1 << {regs_mem_chan, regs_mem_band} : 64'd0;
+  assign regs_mem_reg_q = regs_mem_reg;
+  assign top_frm_row = avg_rd_any ? 64'hFF << (8 * avg_rd_chan) : 64'd0;
+  assign avg_wr_sel = avg_wr_en ? 64'hFF << (8 * avg_wr_chan) : 64'd0;
+  assign avg_out_sel = lvl_rd_any ? 128'hFFFF << (16 * lvl_rd_chan) : 128'd0;
 
   logic [31:0] m_band[0:7][0:7];
   logic [31:0] m_thr[0:7][0:7][0:3];
@@ -70,20 +103,25 @@ module tb_bea_mem;
     for (c = 0; c < 8; c = c + 1)
       for (b = 0; b < 8; b = b + 1)
         check(mem_band_cfg[32*(8*c+b)+:32] == m_band[c][b], $sformatf("BAND %0d.%0d", c, b));
+    if (!avg_rd_any) check(mem_avg_row == 0 && mem_max_row == 0, "rows without a select not 0");
+    if (!lvl_rd_any) check(mem_warn_row == 0 && mem_alarm_row == 0, "threshold rows not 0");
+    if (!regs_mem_any) check(mem_apb_rd_data == 0, "APB word without a select not 0");
     for (b = 0; b < 8; b = b + 1) begin
-      if (row_known[avg_rd_chan])
+      if (avg_rd_any && row_known[avg_rd_chan])
         check(
             mem_avg_row[36*b+:36] == m_row[1][avg_rd_chan][b] &&
                   mem_max_row[36*b+:36] == m_row[2][avg_rd_chan][b],
             "AVG or MAX row");
       for (k = 0; k < 2; k = k + 1) begin
-        if (thr_known[lvl_rd_chan][b][k])
+        if (lvl_rd_any && thr_known[lvl_rd_chan][b][k])
           check(mem_warn_row[64*b+32*k+:32] == m_thr[lvl_rd_chan][b][k], "WARN row");
-        if (thr_known[lvl_rd_chan][b][2+k])
+        if (lvl_rd_any && thr_known[lvl_rd_chan][b][2+k])
           check(mem_alarm_row[64*b+32*k+:32] == m_thr[lvl_rd_chan][b][2+k], "ALARM row");
       end
     end
-    if (regs_mem_reg == 3'd0) begin
+    if (!regs_mem_any) begin
+      // no word selected
+    end else if (regs_mem_reg == 3'd0) begin
       check(mem_apb_rd_data[31:0] == m_band[regs_mem_chan][regs_mem_band], "APB word of BAND");
       reads = reads + 1;
     end else if (regs_mem_reg <= 3'd4) begin
@@ -118,6 +156,9 @@ module tb_bea_mem;
     end
     model_reset();
     regs_mem_wr_en = 1'b0;
+    regs_mem_any = 1'b0;
+    avg_rd_any = 1'b0;
+    lvl_rd_any = 1'b0;
     avg_wr_en = 1'b0;
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
@@ -129,7 +170,9 @@ module tb_bea_mem;
       regs_mem_chan  = rnd();
       regs_mem_band  = rnd();
       regs_mem_reg   = rnd() % 8;
-      if (regs_mem_reg > 3'd4) regs_mem_wr_en = 1'b0;  // the register bank never writes them
+      regs_mem_any   = rnd() % 8 != 0;
+      if (regs_mem_reg > 3'd4 || !regs_mem_any)
+        regs_mem_wr_en = 1'b0;  // the register bank never writes them
       regs_mem_wr_data = rnd() & ((regs_mem_reg == 3'd0) ? 32'hFFFF_3FFF : 32'hFFFF_FFFF);
       avg_wr_en = rnd() % 100 < 20;
       avg_wr_chan = rnd();
@@ -140,6 +183,8 @@ module tb_bea_mem;
       end
       avg_rd_chan = rnd();
       lvl_rd_chan = rnd();
+      avg_rd_any  = rnd() % 6 != 0;
+      lvl_rd_any  = rnd() % 6 != 0;
       #1;
       compare();
       if (n == 4000) begin

@@ -2,9 +2,10 @@
 // transfers, legal and illegal (outside the map, misaligned, read-only, locked, out of range,
 // partial strobes), with random status inputs (pins, decision strobes, protocol and tap
 // events) against a register model written from the register map: PRDATA and PSLVERR of
-// every transfer (loaded at the end of the setup phase, zero outside the access phase), every
-// settings output, the band-register port to bea_mem, MAXCLR, the counters, STATUS (write one
-// to clear, sets win) and bea_irq one edge behind STATUS.
+// every transfer (one wait state: PRDATA and PSLVERR loaded at the end of the first access
+// cycle from the state of that cycle, zero outside the second), every settings output, the
+// band-register word select and port to bea_mem, MAXCLR, the counters, STATUS (write one to
+// clear, sets win) and bea_irq one edge behind STATUS.
 `timescale 1ns / 1ps
 module tb_bea_regs;
   `include "bea_unit.svh"
@@ -20,9 +21,8 @@ module tb_bea_regs;
   logic        PSLVERR;
   logic [35:0] mem_apb_rd_data;
   logic        regs_mem_wr_en;
-  logic [ 2:0] regs_mem_chan;
-  logic [ 2:0] regs_mem_band;
-  logic [ 2:0] regs_mem_reg;
+  logic [63:0] regs_mem_word_q;
+  logic [ 2:0] regs_mem_reg_q;
   logic [31:0] regs_mem_wr_data;
   logic [ 7:0] avg_primed_q;
   logic [63:0] avg_clr_q;
@@ -53,10 +53,16 @@ module tb_bea_regs;
   // ------------------------------------------------------------ bea_mem stand-in
   logic [31:0] band_word[0:63];
   logic [35:0] value36  [0:63] [0:2];
+  // the word selected by the one-hot regs_mem_word_q (0 without a select)
   always_comb begin
-    if (regs_mem_reg == 3'd0) mem_apb_rd_data = {4'd0, band_word[{regs_mem_chan, regs_mem_band}]};
-    else if (regs_mem_reg <= 3'd4) mem_apb_rd_data = {4'hA, 28'h5A5_0000, regs_mem_reg, 1'b0};
-    else mem_apb_rd_data = value36[{regs_mem_chan, regs_mem_band}][regs_mem_reg-5];
+    integer w;
+    mem_apb_rd_data = 36'd0;
+    for (w = 0; w < 64; w = w + 1)
+    if (regs_mem_word_q[w]) begin
+      if (regs_mem_reg_q == 3'd0) mem_apb_rd_data = {4'd0, band_word[w]};
+      else if (regs_mem_reg_q <= 3'd4) mem_apb_rd_data = {4'hA, 26'h169_4000, w[5:0]};
+      else mem_apb_rd_data = value36[w][regs_mem_reg_q-5];
+    end
   end
 
   // ------------------------------------------------------------ register model
@@ -235,6 +241,7 @@ module tb_bea_regs;
     end
   endtask
 
+  logic second;  // the second access cycle (set by the master)
   logic exp_maxclr;
   logic exp_mem_wr;
   logic [11:0] acc_addr;
@@ -250,19 +257,20 @@ module tb_bea_regs;
       exp_maxclr = 1'b0;
       exp_mem_wr = 1'b0;
       // the access phase ending at this edge: its write acts now (clears lose against sets)
-      if (PSEL && PENABLE) begin
-        if (acc_write && !exp_err) begin
-          apply_write(acc_addr, acc_wdata, acc_strb);
-          exp_maxclr = acc_addr >= 12'h080 && acc_addr < 12'h0A0;
-          exp_mem_wr = acc_addr[11] && acc_addr[4:2] <= 3'd4;
-        end
-      end else if (PSEL) begin
-        // the setup phase ends at this edge: PRDATA and PSLVERR are loaded from the state now
+      if (PSEL && PENABLE && !PREADY) begin
+        // the first access cycle ends at this edge: PRDATA and PSLVERR are loaded from the
+        // state of this cycle
         acc_addr  = PADDR;
         acc_wdata = PWDATA;
         acc_strb  = PSTRB;
         acc_write = PWRITE;
         judge(PWRITE, PADDR, PWDATA, PSTRB);
+      end else if (PSEL && PENABLE) begin
+        if (acc_write && !exp_err) begin
+          apply_write(acc_addr, acc_wdata, acc_strb);
+          exp_maxclr = acc_addr >= 12'h080 && acc_addr < 12'h0A0;
+          exp_mem_wr = acc_addr[11] && acc_addr[4:2] <= 3'd4;
+        end
       end
       apply_events();
       m_irq = irq_next;
@@ -272,8 +280,18 @@ module tb_bea_regs;
   // MAXCLR and band-register writes are outputs of the cycle that ends the access phase
   always @(negedge clk) begin
     if (rst_n && tb_cycle > 3) begin
-      check(PREADY === 1'b1, "PREADY not 1");
+      check(PREADY === (PSEL && PENABLE && second), "PREADY not 1 just in the second access cycle");
       if (PSEL && PENABLE) begin
+        // the word select of the band registers, registered at the end of setup
+        check(
+            regs_mem_word_q == (PADDR[11] ? 64'd1 << PADDR[10:5] : 64'd0) &&
+                  (!PADDR[11] || regs_mem_reg_q == PADDR[4:2]),
+            "band word select to bea_mem");
+      end
+      if (PSEL && PENABLE && !second) begin
+        check(PRDATA == 32'd0 && PSLVERR == 1'b0, "PRDATA or PSLVERR in the first access cycle");
+        check(!regs_maxclr_wr && !regs_mem_wr_en, "write strobe in the first access cycle");
+      end else if (PSEL && PENABLE) begin
         check(PSLVERR == exp_err, $sformatf(
               "PSLVERR %b at 0x%03h (%s), expected %b",
               PSLVERR,
@@ -295,9 +313,6 @@ module tb_bea_regs;
               (regs_mem_wr_data & (PADDR[4:2] == 0 ? 32'hFFFF_3FFF : 32'hFFFF_FFFF)) ==
                     (exp_merged & (PADDR[4:2] == 0 ? 32'hFFFF_3FFF : 32'hFFFF_FFFF)),
               "merged word to bea_mem");
-        if (PADDR[11])
-          check({regs_mem_chan, regs_mem_band, regs_mem_reg} == PADDR[10:2],
-                "band register address to bea_mem");
       end else begin
         check(PRDATA == 32'd0 && PSLVERR == 1'b0, "PRDATA or PSLVERR outside the access phase");
         check(!regs_maxclr_wr && !regs_mem_wr_en, "write strobe outside the access phase");
@@ -325,6 +340,9 @@ module tb_bea_regs;
     @(negedge clk);
     PENABLE = 1'b1;
     @(negedge clk);
+    second = 1'b1;
+    @(negedge clk);
+    second = 1'b0;
     if (exp_err) slverrs = slverrs + 1;
     if (write) writes = writes + 1;
     else reads = reads + 1;
@@ -372,6 +390,7 @@ module tb_bea_regs;
     logic [11:0] addr;
     logic [31:0] data;
     slverrs = 0;
+    second = 1'b0;
     reads = 0;
     writes = 0;
     irq_high = 0;
