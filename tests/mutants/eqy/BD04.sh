@@ -1,84 +1,88 @@
 #!/usr/bin/env bash
-# Equivalence of mutant BD04 (reset value of bea_axitap's tap_tok_idx_q): the original and the
-# mutant side by side on the same inputs from reset; every output equal, the beat number
-# whenever its token is valid (it is read only with it). k-induction with the lemma that every
-# other register agrees. Usage: BD04.sh <repository> <mutant copy>.
+# Equivalence of mutant BD04 (reset value of bea_avg's avg_diff_a1_q): the original and the
+# mutant side by side on the same inputs from reset; every output equal, the row data whenever
+# a write select is set and the average whenever it is valid (they are read only then).
+# k-induction with the lemmas that every other register agrees and the difference register
+# from the first edge after reset (it is loaded every cycle). Usage: BD04.sh <repository>
+# <mutant copy>.
 set -eu
 ROOT=$1
 MUT=$2
 WORK=$MUT/build/eqy_BD04
 rm -rf "$WORK"
 mkdir -p "$WORK"
-sed -e 's/^module bea_axitap (/module bea_axitap_mut (/' "$MUT/rtl/bea/bea_axitap.v" \
-    > "$WORK/bea_axitap_mut.v"
-grep -q '^module bea_axitap_mut (' "$WORK/bea_axitap_mut.v"
-cp "$ROOT/rtl/bea/bea_axitap.v" "$ROOT/rtl/bea/include/bea_defs.vh" "$WORK/"
-cat > "$WORK/bea_axitap_equiv.sv" <<'SV'
-module bea_axitap_equiv (
+sed -e 's/^module bea_avg (/module bea_avg_mut (/' "$MUT/rtl/bea/bea_avg.v" > "$WORK/bea_avg_mut.v"
+grep -q '^module bea_avg_mut (' "$WORK/bea_avg_mut.v"
+cp "$ROOT/rtl/bea/bea_avg.v" "$ROOT/rtl/bea/include/bea_defs.vh" "$WORK/"
+cat > "$WORK/bea_avg_equiv.sv" <<'SV'
+module bea_avg_equiv (
     input logic  clk,
     input logic  rst_n,
-    input logic [31:0] tap_awaddr,
-    input logic [ 7:0] tap_awlen,
-    input logic [ 2:0] tap_awsize,
-    input logic [ 1:0] tap_awburst,
-    input logic [ 3:0] tap_awid,
-    input logic  tap_awvalid,
-    input logic  tap_awready,
-    input logic [31:0] tap_wdata,
-    input logic [ 3:0] tap_wstrb,
-    input logic  tap_wlast,
-    input logic  tap_wvalid,
-    input logic  tap_wready,
-    input logic [ 1:0] tap_bresp,
-    input logic [ 3:0] tap_bid,
-    input logic  tap_bvalid,
-    input logic  tap_bready,
-    input logic [ 7:0] regs_en,
-    input logic [ 7:0] regs_src,
-    input logic  regs_tap_en,
-    input logic [25:0] regs_tap_base,
-    input logic [25:0] regs_tap_stride,
-    input logic [ 3:0] regs_tap_chans
+    input logic  top_frm_valid,
+    input logic [   2:0] top_frm_chan,
+    input logic  top_frm_bad,
+    input logic [ 287:0] top_frm_energy,
+    input logic [  63:0] top_frm_row,
+    input logic [   7:0] regs_en,
+    input logic  regs_maxclr_wr,
+    input logic [   2:0] regs_maxclr_chan,
+    input logic [   7:0] regs_maxclr_mask,
+    input logic [2047:0] mem_band_cfg,
+    input logic [ 287:0] mem_avg_row,
+    input logic [ 287:0] mem_max_row
 );
-  logic  g_tap_b_hs;
-  logic  m_tap_b_hs;
-  logic  g_tap_tok_valid_q;
-  logic  m_tap_tok_valid_q;
-  logic  g_tap_tok_close_q;
-  logic  m_tap_tok_close_q;
-  logic [ 3:0] g_tap_tok_idx_q;
-  logic [ 3:0] m_tap_tok_idx_q;
-  logic [15:0] g_tap_tok_x0_q;
-  logic [15:0] m_tap_tok_x0_q;
-  logic [15:0] g_tap_tok_x1_q;
-  logic [15:0] m_tap_tok_x1_q;
-  logic [ 2:0] g_tap_tok_chan_q;
-  logic [ 2:0] m_tap_tok_chan_q;
-  logic  g_tap_tok_bad_q;
-  logic  m_tap_tok_bad_q;
-  logic  g_tap_tok_ok_q;
-  logic  m_tap_tok_ok_q;
-  logic  g_tap_outside_q;
-  logic  m_tap_outside_q;
-  logic  g_tap_overlap_q;
-  logic  m_tap_overlap_q;
-  logic  g_tap_stray_q;
-  logic  m_tap_stray_q;
-  bea_axitap u_gold (.clk, .rst_n, .tap_awaddr, .tap_awlen, .tap_awsize, .tap_awburst, .tap_awid, .tap_awvalid, .tap_awready, .tap_wdata, .tap_wstrb, .tap_wlast, .tap_wvalid, .tap_wready, .tap_bresp, .tap_bid, .tap_bvalid, .tap_bready, .regs_en, .regs_src, .regs_tap_en, .regs_tap_base, .regs_tap_stride, .regs_tap_chans, .tap_b_hs(g_tap_b_hs), .tap_tok_valid_q(g_tap_tok_valid_q), .tap_tok_close_q(g_tap_tok_close_q), .tap_tok_idx_q(g_tap_tok_idx_q), .tap_tok_x0_q(g_tap_tok_x0_q), .tap_tok_x1_q(g_tap_tok_x1_q), .tap_tok_chan_q(g_tap_tok_chan_q), .tap_tok_bad_q(g_tap_tok_bad_q), .tap_tok_ok_q(g_tap_tok_ok_q), .tap_outside_q(g_tap_outside_q), .tap_overlap_q(g_tap_overlap_q), .tap_stray_q(g_tap_stray_q));
-  bea_axitap_mut u_mut (.clk, .rst_n, .tap_awaddr, .tap_awlen, .tap_awsize, .tap_awburst, .tap_awid, .tap_awvalid, .tap_awready, .tap_wdata, .tap_wstrb, .tap_wlast, .tap_wvalid, .tap_wready, .tap_bresp, .tap_bid, .tap_bvalid, .tap_bready, .regs_en, .regs_src, .regs_tap_en, .regs_tap_base, .regs_tap_stride, .regs_tap_chans, .tap_b_hs(m_tap_b_hs), .tap_tok_valid_q(m_tap_tok_valid_q), .tap_tok_close_q(m_tap_tok_close_q), .tap_tok_idx_q(m_tap_tok_idx_q), .tap_tok_x0_q(m_tap_tok_x0_q), .tap_tok_x1_q(m_tap_tok_x1_q), .tap_tok_chan_q(m_tap_tok_chan_q), .tap_tok_bad_q(m_tap_tok_bad_q), .tap_tok_ok_q(m_tap_tok_ok_q), .tap_outside_q(m_tap_outside_q), .tap_overlap_q(m_tap_overlap_q), .tap_stray_q(m_tap_stray_q));
+  logic [  63:0] g_avg_wr_sel;
+  logic [  63:0] m_avg_wr_sel;
+  logic [ 287:0] g_avg_wr_e;
+  logic [ 287:0] m_avg_wr_e;
+  logic [ 287:0] g_avg_wr_avg;
+  logic [ 287:0] m_avg_wr_avg;
+  logic [ 287:0] g_avg_wr_max;
+  logic [ 287:0] m_avg_wr_max;
+  logic [   7:0] g_avg_primed_q;
+  logic [   7:0] m_avg_primed_q;
+  logic [  63:0] g_avg_clr_q;
+  logic [  63:0] m_avg_clr_q;
+  logic  g_avg_out_valid_q;
+  logic  m_avg_out_valid_q;
+  logic [   2:0] g_avg_out_chan_q;
+  logic [   2:0] m_avg_out_chan_q;
+  logic  g_avg_out_bad_q;
+  logic  m_avg_out_bad_q;
+  logic [ 287:0] g_avg_out_avg_q;
+  logic [ 287:0] m_avg_out_avg_q;
+  logic [ 127:0] g_avg_out_sel;
+  logic [ 127:0] m_avg_out_sel;
+  bea_avg u_gold (.clk, .rst_n, .top_frm_valid, .top_frm_chan, .top_frm_bad, .top_frm_energy, .top_frm_row, .regs_en, .regs_maxclr_wr, .regs_maxclr_chan, .regs_maxclr_mask, .mem_band_cfg, .mem_avg_row, .mem_max_row, .avg_wr_sel(g_avg_wr_sel), .avg_wr_e(g_avg_wr_e), .avg_wr_avg(g_avg_wr_avg), .avg_wr_max(g_avg_wr_max), .avg_primed_q(g_avg_primed_q), .avg_clr_q(g_avg_clr_q), .avg_out_valid_q(g_avg_out_valid_q), .avg_out_chan_q(g_avg_out_chan_q), .avg_out_bad_q(g_avg_out_bad_q), .avg_out_avg_q(g_avg_out_avg_q), .avg_out_sel(g_avg_out_sel));
+  bea_avg_mut u_mut (.clk, .rst_n, .top_frm_valid, .top_frm_chan, .top_frm_bad, .top_frm_energy, .top_frm_row, .regs_en, .regs_maxclr_wr, .regs_maxclr_chan, .regs_maxclr_mask, .mem_band_cfg, .mem_avg_row, .mem_max_row, .avg_wr_sel(m_avg_wr_sel), .avg_wr_e(m_avg_wr_e), .avg_wr_avg(m_avg_wr_avg), .avg_wr_max(m_avg_wr_max), .avg_primed_q(m_avg_primed_q), .avg_clr_q(m_avg_clr_q), .avg_out_valid_q(m_avg_out_valid_q), .avg_out_chan_q(m_avg_out_chan_q), .avg_out_bad_q(m_avg_out_bad_q), .avg_out_avg_q(m_avg_out_avg_q), .avg_out_sel(m_avg_out_sel));
   logic past_valid;
+  logic past_rst_n;
   initial past_valid = 1'b0;
-  always_ff @(posedge clk) past_valid <= 1'b1;
+  always_ff @(posedge clk) begin
+    past_valid <= 1'b1;
+    past_rst_n <= rst_n;
+  end
   always_comb if (!past_valid) assume (!rst_n);
   p_outputs :
-  assert property (@(posedge clk) {g_tap_b_hs, g_tap_tok_valid_q, g_tap_tok_close_q, g_tap_tok_x0_q, g_tap_tok_x1_q, g_tap_tok_chan_q, g_tap_tok_bad_q, g_tap_tok_ok_q, g_tap_outside_q, g_tap_overlap_q, g_tap_stray_q} == {m_tap_b_hs, m_tap_tok_valid_q, m_tap_tok_close_q, m_tap_tok_x0_q, m_tap_tok_x1_q, m_tap_tok_chan_q, m_tap_tok_bad_q, m_tap_tok_ok_q, m_tap_outside_q, m_tap_overlap_q, m_tap_stray_q});
-  // the beat number is read only with its token (section 10.4)
-  p_idx :
-  assert property (@(posedge clk) !g_tap_tok_valid_q || g_tap_tok_idx_q == m_tap_tok_idx_q);
-  // lemma: every register but tap_tok_idx_q agrees
+  assert property (@(posedge clk) {g_avg_wr_sel, g_avg_primed_q, g_avg_clr_q, g_avg_out_valid_q, g_avg_out_chan_q, g_avg_out_bad_q, g_avg_out_sel} == {m_avg_wr_sel, m_avg_primed_q, m_avg_clr_q, m_avg_out_valid_q, m_avg_out_chan_q, m_avg_out_bad_q, m_avg_out_sel});
+  // row data are read only with their write selects, the average only with its valid
+  p_avg_wr_avg :
+  assert property (@(posedge clk) !(g_avg_wr_sel != 0) || g_avg_wr_avg == m_avg_wr_avg);
+  p_avg_wr_max :
+  assert property (@(posedge clk) !(g_avg_wr_sel != 0) || g_avg_wr_max == m_avg_wr_max);
+  p_avg_wr_e :
+  assert property (@(posedge clk) !(g_avg_wr_sel != 0) || g_avg_wr_e == m_avg_wr_e);
+  p_avg_out_avg_q :
+  assert property (@(posedge clk) !(g_avg_out_valid_q) || g_avg_out_avg_q == m_avg_out_avg_q);
+  // lemmas: every other register agrees; the difference register agrees from the first edge
+  // out of reset on (it is loaded every cycle)
   l_state :
-  assert property (@(posedge clk) {u_gold.tap_tok_valid_q, u_gold.tap_tok_close_q, u_gold.tap_tok_x0_q, u_gold.tap_tok_x1_q, u_gold.tap_tok_chan_q, u_gold.tap_tok_bad_q, u_gold.tap_tok_ok_q, u_gold.tap_outside_q, u_gold.tap_overlap_q, u_gold.tap_stray_q, u_gold.tap_slot_q, u_gold.tap_aw_pend_q, u_gold.tap_out_cnt_q, u_gold.tap_trk_q, u_gold.tap_wopen_q, u_gold.tap_use_q, u_gold.tap_chan_q, u_gold.tap_bad_q, u_gold.tap_ok_q, u_gold.tap_beat_q, u_gold.tap_beat_val_q, u_gold.tap_beat_idx_q, u_gold.tap_beat_data_q, u_gold.tap_close_q, u_gold.tap_close_bad_q, u_gold.tap_close_ok_q, u_gold.tap_dec_chan} ==
-      {u_mut.tap_tok_valid_q, u_mut.tap_tok_close_q, u_mut.tap_tok_x0_q, u_mut.tap_tok_x1_q, u_mut.tap_tok_chan_q, u_mut.tap_tok_bad_q, u_mut.tap_tok_ok_q, u_mut.tap_outside_q, u_mut.tap_overlap_q, u_mut.tap_stray_q, u_mut.tap_slot_q, u_mut.tap_aw_pend_q, u_mut.tap_out_cnt_q, u_mut.tap_trk_q, u_mut.tap_wopen_q, u_mut.tap_use_q, u_mut.tap_chan_q, u_mut.tap_bad_q, u_mut.tap_ok_q, u_mut.tap_beat_q, u_mut.tap_beat_val_q, u_mut.tap_beat_idx_q, u_mut.tap_beat_data_q, u_mut.tap_close_q, u_mut.tap_close_bad_q, u_mut.tap_close_ok_q, u_mut.tap_dec_chan});
+  assert property (@(posedge clk) {u_gold.avg_bad_a1_q, u_gold.avg_chan_a1_q, u_gold.avg_clr_a1_q, u_gold.avg_clr_q, u_gold.avg_e_a1_q, u_gold.avg_max_a1_q, u_gold.avg_old_a1_q, u_gold.avg_out_bad_q, u_gold.avg_out_chan_q, u_gold.avg_out_row_q, u_gold.avg_out_valid_q, u_gold.avg_primed_a1_q, u_gold.avg_primed_q, u_gold.avg_shift_a1_q, u_gold.avg_valid_a1_q, u_gold.avg_wr_good_q, u_gold.avg_wr_row_q} ==
+      {u_mut.avg_bad_a1_q, u_mut.avg_chan_a1_q, u_mut.avg_clr_a1_q, u_mut.avg_clr_q, u_mut.avg_e_a1_q, u_mut.avg_max_a1_q, u_mut.avg_old_a1_q, u_mut.avg_out_bad_q, u_mut.avg_out_chan_q, u_mut.avg_out_row_q, u_mut.avg_out_valid_q, u_mut.avg_primed_a1_q, u_mut.avg_primed_q, u_mut.avg_shift_a1_q, u_mut.avg_valid_a1_q, u_mut.avg_wr_good_q, u_mut.avg_wr_row_q});
+  l_diff :
+  assert property (@(posedge clk) !rst_n || !past_rst_n || u_gold.avg_diff_a1_q == u_mut.avg_diff_a1_q);
+  l_out :
+  assert property (@(posedge clk) !rst_n || !past_rst_n || u_gold.avg_out_avg_q == u_mut.avg_out_avg_q || !u_gold.avg_out_valid_q);
 endmodule
 SV
 cat > "$WORK/equiv.sby" <<'SBY'
@@ -90,16 +94,16 @@ depth 3
 smtbmc yices
 
 [script]
-read_slang -I . bea_axitap_equiv.sv bea_axitap.v bea_axitap_mut.v --top bea_axitap_equiv
-prep -top bea_axitap_equiv
+read_slang -I . bea_avg_equiv.sv bea_avg.v bea_avg_mut.v --top bea_avg_equiv
+prep -top bea_avg_equiv
 flatten
 opt -fast
 setundef -anyseq
 
 [files]
-bea_axitap_equiv.sv
-bea_axitap.v
-bea_axitap_mut.v
+bea_avg_equiv.sv
+bea_avg.v
+bea_avg_mut.v
 bea_defs.vh
 SBY
 cd "$WORK"
