@@ -40,16 +40,18 @@ component                role
                          bad AW fields, WSTRB and WLAST faults, B before WLAST, overlapping AW,
                          stray B.
 ``bea_tb_axmon``         Records what the tap sees: burst opens, W beats, B handshakes.
-``bea_tb_apb``           APB4 master, idle or back-to-back transfers, random PPROT; records
-                         every transfer for the scoreboard.
+``bea_tb_apb``           APB4 master, idle or back-to-back transfers, random PPROT, access phase
+                         held until PREADY (the slave has one wait state); records every
+                         transfer for the scoreboard.
 ``bea_tb_wdog``          Cycle watchdog (``+max_cycles``): a hung run fails.
-bound checkers           ``bea_apb_chk`` (PREADY 1, PRDATA/PSLVERR 0 outside the access phase
-                         and in reset, master rules), ``bea_stream_chk`` (payload held,
+bound checkers           ``bea_apb_chk`` (one wait state: PREADY 1 only in the second access
+                         cycle; PRDATA/PSLVERR 0 outside it and in reset; master rules), ``bea_stream_chk`` (payload held,
                          ``bea_in_ready`` exactly the cycle after a tap B), ``bea_tap_chk``
                          (every taken beat a token the cycle after, close, bad and ok flags,
                          event flags against ``bea_tap_ref``, the specification's tap
                          bookkeeping; AW/W/B payloads held), ``bea_core_chk`` (never two frame
-                         results in one cycle). Verilator only.
+                         results in one cycle, their fields 0 unless valid, as the OR merge
+                         needs). Verilator only.
 reset                    Power-on from random state (``--x-assign unique --x-initial
                          unique``, ``+verilator+rand+reset+2``); reset asserted between edges
                          in operation, outputs 0 in reset.
@@ -120,22 +122,26 @@ sys_fir    the same with the FIR program
 unit            reference and stimulus
 ==============  =============================================================================
 bea_rst_sync    asynchronous assert, release at the second edge, random phases
-bea_ram         array model, random masks, both read ports
+bea_ram         array model, decoded write selects of any pattern, row port (one select
+                per column, OR over rows, 0 without a select) and word port
 bea_in          framing reference: tokens, closes, bad, ok over gap cycles, SEQ, ready after
                 a tap B; resets inside spectra
 bea_axitap      ``bea_tap_ref`` every cycle under the driver's good and bad items, settings
                 and enables changing, resets; back-to-back run of 16 tokens
 bea_energy      64-bit sums of squares per band, full scale, early closes, closes without a
-                pair; result five edges after the close token
+                pair; result five edges after a close with ok (none without), row selects of
+                its channel, every field 0 without a result
 bea_avg         average and max-hold formulas, PRIMED, MAXCLR at every distance from U, bad
-                frames, EN toggles
+                frames, EN toggles; word write selects of the row, threshold row selects
 bea_avg_clr     as bea_avg, with MAXCLR written again while a clear is pending (a clear at
                 U - 1 or U must stay for the next spectrum)
 bea_level       level table at, under and over thresholds, debounce 1..15, BEN 0, CLR above
                 SET, EN clears
-bea_mem         array model of BAND, thresholds, ENERGY, AVG, MAX rows and APB words
-bea_regs        register-map model: PSLVERR rules, PRDATA timing, strobes, W1C against sets,
-                RC counters, TAP_CNT, MAXCLR and band-register ports, ``bea_irq``
+bea_mem         array model of BAND, thresholds, ENERGY, AVG, MAX rows and APB words through
+                the one-hot selects, 0 without a select
+bea_regs        register-map model: one wait state, PSLVERR rules, PRDATA from the first
+                access cycle, strobes, W1C against sets, RC counters, TAP_CNT, MAXCLR,
+                band word select and port, ``bea_irq``
 ==============  =============================================================================
 
 5. Cover points (``bea_top_cover``, Verilator top tests)
@@ -192,7 +198,8 @@ proof          property                                                         
 ========================================================================
 
 Ten one-line faults drawn with ``shuf`` from ``tests/mutants/candidates_bea.txt`` (written by
-``tests/mutants/list_candidates.py --block bea``), five control and five datapath, each applied
-to a copy and run against its named target; BC03 and BD04 (reset values of flops read only
-with their valid bit) survive their tests and are proved equivalent by
-``tests/mutants/eqy/BC03.sh`` and ``BD04.sh``.
+``tests/mutants/list_candidates.py --block bea`` from the RTL with decoded storage selects; a
+first draw on the earlier RTL was dropped with it), five control and five datapath, each
+applied to a copy and run against its named target. BD04 (the reset value of a register
+loaded every cycle and read only with a select or valid) survives its test and is proved
+equivalent by ``tests/mutants/eqy/BD04.sh``.
