@@ -203,3 +203,39 @@ first draw on the earlier RTL was dropped with it), five control and five datapa
 applied to a copy and run against its named target. BD04 (the reset value of a register
 loaded every cycle and read only with a select or valid) survives its test and is proved
 equivalent by ``tests/mutants/eqy/BD04.sh``.
+
+8. What was run
+===============
+
+On the RTL of the revised specification (decoded storage selects, one APB wait state, OR-merged
+frame results), in Verilator 5.052 and Icarus 13:
+
+* ``make bea-tests``: model suite (16 tests); unit tests of every unit on seeds 1 and 2, all
+  passing except ``bea_avg_clr`` (known failure, see below); 13 top tests in Verilator and 2 in
+  Icarus with identical records; both system tests.
+* Decision latency, measured on the design for every processed spectrum of every top and
+  system run (805 top, 64 system decisions): 9 edges after the last bin on the stream, 10
+  edges after the B handshake on the tap, no other value.
+* Tap throughput (``tap_b2b``): 96 bursts of all eight channels back to back, every ready high
+  and B at once, 1,536 W beats, 16 on consecutive cycles in every burst (two bins per cycle),
+  88 beats per 100 cycles over the run (16 beats per AW, 16 W, B), every burst decided with
+  exact energies: no beat lost.
+* ``make coverage-bea``: line 54/55 (98.2 %), branch 154/156 (98.7 %) of ``rtl/bea/*.v``, no
+  exclusion; the three points missed are CNT.BAD counting at the edge of its clearing write,
+  CNT.BAD saturation and the tap's outstanding count at 3. Cover points 18/18.
+* Proofs: ``formal-bea_tap``, ``formal-bea_level``, ``formal-bea_regs`` PASS (k-induction);
+  their twins ``unit-bea_formal_sva_axitap``, ``_level``, ``_regs`` pass on seeds 1 and 2 (and
+  were seen to fire on planted faults in a scratch copy).
+* Mutants: BC01..BC05, BD01..BD03, BD05 killed by their targets' own checks (unit benches,
+  the tap checker, the scoreboard's TEST FAILED), BD04 proved equivalent.
+
+Known failure: ``unit-bea_avg_clr``. A MAXCLR written at U - 1 or U of a spectrum that takes
+an earlier clear of the same band is dropped by ``bea_avg`` (the specification, section 5.4,
+keeps it for the next spectrum). The top tests do not write MAXCLR at those edges on a band
+with a clear pending.
+
+Not run or not shown: TAP_CNT, CNT.BAD saturation and CNT.FRAMES wrap (65,536 events); a
+fourth outstanding burst (count saturation); EN changing between a spectrum's end and its
+decision; a MAXCLR pending while EN is 0 and a protocol error of a dropped stream spectrum
+(the specification leaves their effect open); the structural claim that no input reaches an
+output combinationally.
