@@ -135,7 +135,7 @@ class Ops:
         self.ctrl = value
         self.write(d.A_CTRL, value)
 
-    # -------------------------------------------------------------- configuration helpers
+    # -------------------------------------------------------------- configuration
     def band(self, chan, band, lo, hi, ben=1, avg_a=0, w=(1, 1), a=(1, 1)):
         self.write(d.band_addr(chan, band, d.R_BAND),
                    d.band_word(lo, hi, ben, avg_a, w[0], w[1], a[0], a[1]))

@@ -117,7 +117,7 @@ class Block:
     def _ev_release(self, edge, _):
         self.release(edge)
 
-    # -------------------------------------------------------------- helpers
+    # -------------------------------------------------------------- small pieces
     def push(self, edge, phase, kind, payload=None):
         self.seq += 1
         heapq.heappush(self.heap, (edge, phase, self.seq, kind, payload))
