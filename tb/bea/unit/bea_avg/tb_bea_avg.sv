@@ -172,6 +172,7 @@ module tb_bea_avg;
     integer b;
     integer c;
     logic [63:0] clr_exp;
+    logic [127:0] sel_exp;
     #1;
     if (rst_n && tb_cycle > 4) begin
       for (c = 0; c < 8; c = c + 1) begin
@@ -181,10 +182,17 @@ module tb_bea_avg;
       end
       check(avg_clr_q == clr_exp, $sformatf("clears pending %h, expected %h", avg_clr_q, clr_exp));
       check(avg_out_valid_q == out_pending, "avg_out_valid_q");
-      if (!out_pending) check(avg_out_sel == 128'd0, "threshold row selects without a result");
-      else if (!out_bad)
-        check(avg_out_sel == (128'hFFFF << (16 * out_chan)), $sformatf(
-              "threshold row selects %h for channel %0d", avg_out_sel, out_chan));
+      // threshold row selects: the spectrum's row, bands with BEN = 1 only (a disabled band
+      // reads 0); without a result they follow the channel last in a1 and are not compared
+      if (out_pending && !out_bad) begin
+        sel_exp = 128'd0;
+        for (b = 0; b < 8; b = b + 1)
+        if (mem_band_cfg[32*(8*out_chan+b)+10]) sel_exp[16*out_chan+2*b+:2] = 2'b11;
+        check(
+            avg_out_sel == sel_exp, $sformatf(
+            "threshold row selects %h for channel %0d, expected %h", avg_out_sel, out_chan, sel_exp
+            ));
+      end
       if (out_pending) begin
         check(avg_out_chan_q == out_chan && avg_out_bad_q == out_bad, "avg_out channel, bad");
         if (!out_bad)
