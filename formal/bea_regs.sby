@@ -4,7 +4,7 @@
 # k-induction.
 [options]
 mode prove
-depth 3
+depth 5
 
 [engines]
 smtbmc yices

@@ -145,7 +145,7 @@ module bea_regs_props (
   l_held :
   assert property (@(posedge clk) !rst_n || !access ||
       {u_dut.regs_addr_q, u_dut.regs_write_q, u_dut.regs_wdata_q, u_dut.regs_strb_q} ==
-      {PADDR, PWRITE, PWDATA, PSTRB});
+      {PADDR[10:2], PWRITE, PWDATA, PSTRB});
   l_go :
   assert property (@(posedge clk) !rst_n || u_dut.regs_wr_go_q == (done && PWRITE && !PSLVERR));
 endmodule
