@@ -168,7 +168,8 @@ of the spectrum is the first bin's ``bea_in_chan``. A bin is a *protocol error* 
 * its ``bea_in_chan`` differs from the spectrum's channel (p >= 1).
 
 A spectrum is bad if any of its bins has ``bea_in_bad`` = 1 or is a protocol error. A protocol
-error also sets the sticky STATUS.SEQ (edge *h* + 1). Bins at positions 32 and over are not
+error also sets the sticky STATUS.SEQ (edge *h* + 1), whether the spectrum is processed or
+dropped (4.1). Bins at positions 32 and over are not
 summed. Bin positions, not the index field, place a bin into bands.
 
 ``bea_in`` forms pairs: the bin at an odd position p is summed together with the one at p - 1,
@@ -297,7 +298,9 @@ gives its counters and its decision strobe). While PRIMED[c] = 0, ENERGY, AVG an
 A MAXCLR write (bit b of channel c) ending at edge *w* makes MAX of that band read 0 from *w*
 until the update of the next good spectrum, which then stores ``MAX = E``: exactly, a spectrum
 with update edge U (section 7) takes the clear when ``w <= U - 2``; a clear at ``U - 1`` or
-``U`` acts on the following spectrum. Reset (``rst_n``) clears every control flop: settings
+``U`` acts on the following spectrum, also when this one takes an earlier clear of the band.
+A clear stays pending while EN = 0 and is taken by the first good spectrum after EN rises
+(which stores ``MAX = E`` in any case, PRIMED being 0). Reset (``rst_n``) clears every control flop: settings
 to their reset values, PRIMED, levels, pins, counters, status, the stream's position and the
 tap's burst bookkeeping; a spectrum cut by reset is lost (the stream's next bins start at
 position 0, so the rest of a cut spectrum is a protocol error; a burst cut by reset ends with a
@@ -674,12 +677,35 @@ Outputs: PRDATA, PREADY, PSLVERR, ``regs_irq_q`` (pin ``bea_irq``), the ``regs_m
 ``regs_tap_stride[26]``, ``regs_tap_chans[4]``.
 
 Sticky WARN and ALARM set on the rise of ``lvl_pin_*_q`` (a flop of the previous value);
-BAD and the counters on ``lvl_dec_valid_q``.
+BAD and the counters on ``lvl_dec_valid_q``. The end of setup registers the address decoded
+into flags (``regs_hit_q``, used in the access phase through a gate with the access-phase flag
+``regs_busy_q``) and the one-hot band word; the first access cycle registers the old word of a
+band register (``regs_old_q``), which the write in the second access cycle merges with the
+strobed lanes.
 
-11. Verification
-================
+11. Verification and implementation figures
+============================================
 
-Written from this specification by the verification side (model, unit tests, top tests,
-proofs); see the band-energy alarm test plan. The design side ran lint, the elaboration checks
-and the pre-placement synthesis and timing of ``bea_top`` (``make lint-bea``, ``make elab-bea``,
-``make bea-sta``).
+The model, the unit and top tests and the proofs are written from this specification,
+independently of the RTL; see the band-energy alarm test plan. On the RTL itself these were run:
+
+=====================  ========================================================================
+make target            result
+=====================  ========================================================================
+``lint-bea``           Verilator -Wall and slang -Wextra clean (the shared waivers only)
+``elab-bea``           hierarchy, proc, check -assert, no latch or SR cell, no combinational
+                       loop; 116,799 generic cells, flat
+``bea-synth``          stock flow synthesis of ``bea_top``: 244,131 cells (133,112 buffers,
+                       22,491 flops), 2,972,315 um2
+``bea-sta``            slow corner, data pins, before placement: worst setup slack +0.968 ns at
+                       12.5 ns (``avg_wr_good_q`` to ``avg_clr_q``), worst hold slack +0.038 ns
+=====================  ========================================================================
+
+About 16,000 of the flops are the storage of section 6 and most of the other cells are its read
+ports and the synthesis's buffer chains on the select nets; SRAM macros would shrink the area
+(section 6 gives the reasons for flops). Timing before placement holds only because every
+select with a large fanout is a gate output (10.7): the flow's synthesis does not buffer flop
+outputs, and it merges replicated flops. A smoke bench outside the repository checked one
+stream and one tap spectrum per path, the averaging, max-hold, a SLVERR burst, an outside and
+an overlapping burst, a stray B, an early last and back-to-back bursts of all channels; it is
+not a test of record.
