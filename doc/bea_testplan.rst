@@ -132,7 +132,8 @@ bea_energy      64-bit sums of squares per band, full scale, early closes, close
                 pair; result five edges after a close with ok (none without), row selects of
                 its channel, every field 0 without a result
 bea_avg         average and max-hold formulas, PRIMED, MAXCLR at every distance from U, bad
-                frames, EN toggles; word write selects of the row, threshold row selects
+                frames, EN toggles with clears pending; word write selects of the row,
+                threshold row selects per band enable
 bea_avg_clr     as bea_avg, with MAXCLR written again while a clear is pending (a clear at
                 U - 1 or U must stay for the next spectrum)
 bea_level       level table at, under and over thresholds, debounce 1..15, BEN 0, CLR above
@@ -211,8 +212,9 @@ On the RTL of the revised specification (decoded storage selects, one APB wait s
 frame results), in Verilator 5.052 and Icarus 13:
 
 * ``make bea-tests``: model suite (16 tests); unit tests of every unit on seeds 1 and 2, all
-  passing except ``bea_avg_clr`` (known failure, see below); 13 top tests in Verilator and 2 in
-  Icarus with identical records; both system tests.
+  passing (``bea_avg_clr`` failed on an earlier RTL, which dropped a MAXCLR written at U - 1
+  when the spectrum at U took an earlier clear of the band; fixed in the RTL); 13 top tests in
+  Verilator and 2 in Icarus with identical records; both system tests.
 * Decision latency, measured on the design for every processed spectrum of every top and
   system run (805 top, 64 system decisions): 9 edges after the last bin on the stream, 10
   edges after the B handshake on the tap, no other value.
@@ -229,13 +231,9 @@ frame results), in Verilator 5.052 and Icarus 13:
 * Mutants: BC01..BC05, BD01..BD03, BD05 killed by their targets' own checks (unit benches,
   the tap checker, the scoreboard's TEST FAILED), BD04 proved equivalent.
 
-Known failure: ``unit-bea_avg_clr``. A MAXCLR written at U - 1 or U of a spectrum that takes
-an earlier clear of the same band is dropped by ``bea_avg`` (the specification, section 5.4,
-keeps it for the next spectrum). The top tests do not write MAXCLR at those edges on a band
-with a clear pending.
-
 Not run or not shown: TAP_CNT, CNT.BAD saturation and CNT.FRAMES wrap (65,536 events); a
 fourth outstanding burst (count saturation); EN changing between a spectrum's end and its
-decision; a MAXCLR pending while EN is 0 and a protocol error of a dropped stream spectrum
-(the specification leaves their effect open); the structural claim that no input reaches an
-output combinationally.
+decision (only "EN low wins at the same edge" is specified); a protocol error of a dropped
+stream spectrum at the top level (the model sets STATUS.SEQ for it, as specified, but no
+directed test makes one); the structural claim that no input reaches an output
+combinationally. A MAXCLR pending while EN is 0 is run in the bea_avg unit tests only.

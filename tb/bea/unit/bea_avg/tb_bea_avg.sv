@@ -256,8 +256,8 @@ module tb_bea_avg;
         top_frm_bad   <= rnd() % 100 < 10;
         for (b = 0; b < 8; b = b + 1) top_frm_energy[36*b+:36] <= rnd_energy();
       end
-      // MAXCLR of enabled channels (what a clear pending while EN is 0 does is not specified).
-      // A second clear of a band while its first is pending is the bea_avg_clr variant's
+      // MAXCLR of any channel, enabled or not (a clear stays pending while EN is 0). A second
+      // clear of a band while its first is pending is the bea_avg_clr variant's
       // (BEA_AVG_RECLEAR); this one writes only channels with no clear pending.
       c = rnd() % 8;
       pend = 1'b0;
@@ -265,19 +265,17 @@ module tb_bea_avg;
 `ifdef BEA_AVG_RECLEAR
       pend = 1'b0;
 `endif
-      if (rnd() % 100 < 8 && regs_en[c] && !pend) begin
+      if (rnd() % 100 < 8 && !pend) begin
         regs_maxclr_wr   <= 1'b1;
         regs_maxclr_chan <= c;
         regs_maxclr_mask <= rnd();
       end
-      // EN toggles only for a channel without pending clears, averaging shifts while off
+      // EN toggles (a clear stays pending while EN is 0), averaging shifts while off
       if (rnd() % 100 < 2) begin
         c = rnd() % 8;
-        pend = 1'b0;
-        for (b = 0; b < 8; b = b + 1) pend = pend || clr_edge[c][b] >= 0;
         // settings are locked while EN is 1 (section 9.1): they change only while it is 0,
         // with no frame of the channel in flight
-        if (!pend && tb_cycle - last_seen[c] > 5) begin
+        if (tb_cycle - last_seen[c] > 5) begin
           regs_en[c] <= !regs_en[c];
           if (!regs_en[c]) for (b = 0; b < 8; b = b + 1) mem_band_cfg[32*(8*c+b)+11+:3] <= rnd();
         end
