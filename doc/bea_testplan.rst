@@ -222,7 +222,7 @@ frame results), in Verilator 5.052 and Icarus 13:
   and B at once, 1,536 W beats, 16 on consecutive cycles in every burst (two bins per cycle),
   88 beats per 100 cycles over the run (16 beats per AW, 16 W, B), every burst decided with
   exact energies: no beat lost.
-* ``make coverage-bea``: line 54/55 (98.2 %), branch 154/156 (98.7 %) of ``rtl/bea/*.v``, no
+* ``make coverage-bea``: line 57/58 (98.3 %), branch 156/158 (98.7 %) of ``rtl/bea/*.v``, no
   exclusion; the three points missed are CNT.BAD counting at the edge of its clearing write,
   CNT.BAD saturation and the tap's outstanding count at 3. Cover points 18/18.
 * Proofs: ``formal-bea_tap``, ``formal-bea_level``, ``formal-bea_regs`` PASS (k-induction);
