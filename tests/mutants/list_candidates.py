@@ -45,6 +45,15 @@ BLOCK_RULES["lsc"] = (
     re.compile(r"(_cnt_q|_cyc_q|_cyc\b|PRDATA|_rdata|_merged|_wmask|_w1c|_w\b|st_bit|first_cyc|"
                r"_grp_q|_in_dly|pair_in\b|_out\b|_vec)"),
     re.compile(r"(rst_n|rsync|_en\b|_en_|_flip|_dis\b|_dis_|_sel\b)"))
+# Band-energy alarm: the stream, tap, level and register units are control, except their
+# data-word moves (bins, beat data, read and write words, slot addresses); energy, average,
+# storage and wrapper are datapath, except their valid, enable, close, flag and clear logic.
+BLOCK_RULES["bea"] = (
+    {"bea_in", "bea_axitap", "bea_level", "bea_regs", "bea_rst_sync", "bea_top"},
+    re.compile(r"(_x0|_x1|_bin\b|_data|_wdata|prdata|_idx|_slot|_base|_stride|_merged|_word|"
+               r"_energy|_avg_q|_rd_data)"),
+    re.compile(r"(_valid|_vld|_en\b|_en_|_wr_en|_close|_ok\b|_ok_|_bad|_primed|_clr|_take|"
+               r"rst_n|^if\b|_upd)"))
 # Branch conditions of a control unit are control whatever they test.
 BRANCH = re.compile(r"^(if|else if|end else if)\b")
 
