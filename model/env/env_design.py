@@ -108,11 +108,4 @@ def noise(n, rms, seed=1):
     return np.clip(np.round(rng.normal(0, rms, n) * 32768), -32768, 32767).astype(np.int64)
 
 
-def peak_frequency(y, fs_out):
-    """Largest spectral line of y (DC removed, Hann window), in Hz, and the bin width."""
-    y = np.asarray(y, dtype=float)
-    y = y - y.mean()
-    spec = np.abs(np.fft.rfft(y * np.hanning(len(y))))
-    spec[0] = 0.0
-    k = int(np.argmax(spec))
-    return k * fs_out / len(y), fs_out / len(y)
+peak_frequency = m.peak_frequency

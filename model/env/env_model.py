@@ -264,3 +264,14 @@ def profile(bp_sections, lp_sections):
     for i, s in enumerate(lp_sections[:2]):
         prof[4 + i] = tuple(s)
     return prof
+
+
+# ------------------------------------------------------------------ spectrum
+def peak_frequency(y, fs_out):
+    """Largest spectral line of y (DC removed, Hann window), in Hz, and the bin width."""
+    y = np.asarray(y, dtype=float)
+    y = y - y.mean()
+    spec = np.abs(np.fft.rfft(y * np.hanning(len(y))))
+    spec[0] = 0.0
+    k = int(np.argmax(spec))
+    return k * fs_out / len(y), fs_out / len(y)
