@@ -11,6 +11,9 @@ module env_infifo_chk (
     input logic       in_valid_q,
     input logic [3:0] in_level_q
 );
+  // the synchronized reset is a flop: checks start one edge after time 0
+  bit chk_on = 1'b0;
+  always @(posedge clk) chk_on <= 1'b1;
   logic past_q;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) past_q <= 1'b0;
@@ -22,10 +25,10 @@ module env_infifo_chk (
   assign pop   = seq_pop && in_valid_q;
 
   a_level_max :
-  assert property (@(posedge clk) disable iff (!rst_n) in_level_q <= 4'd8)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_on) in_level_q <= 4'd8)
   else $error("env_infifo_chk: level %0d", in_level_q);
   a_level_move :
-  assert property (@(posedge clk) disable iff (!rst_n) past_q |=> in_level_q == $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_on) past_q |=> in_level_q == $past(
       in_level_q
   ) + $past(
       write
@@ -34,15 +37,15 @@ module env_infifo_chk (
   ))
   else $error("env_infifo_chk: level not moved by handshake minus pop");
   a_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) past_q |-> env_in_ready == (in_level_q < 4'd8))
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_on) past_q |-> env_in_ready == (in_level_q < 4'd8))
   else $error("env_infifo_chk: ready %0d with level %0d", env_in_ready, in_level_q);
   a_no_drop :
-  assert property (@(posedge clk) disable iff (!rst_n) write |-> in_level_q < 4'd8)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_on) write |-> in_level_q < 4'd8)
   else $error("env_infifo_chk: a sample taken into a full FIFO");
   a_head :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid_q == (in_level_q != 4'd0))
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_on) in_valid_q == (in_level_q != 4'd0))
   else $error("env_infifo_chk: head valid %0d with level %0d", in_valid_q, in_level_q);
   a_pop_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) seq_pop |-> in_valid_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_on) seq_pop |-> in_valid_q)
   else $error("env_infifo_chk: pop of an empty head");
 endmodule

@@ -12,6 +12,9 @@ module env_outfifo_chk (
     input logic [7:0] out_drop_q,
     input logic [3:0] out_level_q
 );
+  // the synchronized reset is a flop: checks start one edge after time 0
+  bit chk_on = 1'b0;
+  always @(posedge clk) chk_on <= 1'b1;
   logic past_q;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) past_q <= 1'b0;
@@ -23,13 +26,13 @@ module env_outfifo_chk (
   assign full = (out_level_q == 4'd8);
 
   a_level_max :
-  assert property (@(posedge clk) disable iff (!rst_n) out_level_q <= 4'd8)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_on) out_level_q <= 4'd8)
   else $error("env_outfifo_chk: level %0d", out_level_q);
   a_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) env_out_valid == (out_level_q != 4'd0))
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_on) env_out_valid == (out_level_q != 4'd0))
   else $error("env_outfifo_chk: valid %0d with level %0d", env_out_valid, out_level_q);
   a_level_move :
-  assert property (@(posedge clk) disable iff (!rst_n) past_q |=> out_level_q == $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_on) past_q |=> out_level_q == $past(
       out_level_q
   ) + $past(
       dec_valid_q && !full
@@ -38,7 +41,7 @@ module env_outfifo_chk (
   ))
   else $error("env_outfifo_chk: level not moved by writes minus pops");
   a_drop_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) past_q |=> out_drop_q == ($past(
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_on) past_q |=> out_drop_q == ($past(
       dec_valid_q && full
   ) ? 8'd1 << $past(
       dec_chan_q

@@ -10,8 +10,11 @@ module env_stream_chk (
     input logic [ 2:0] chan,
     input logic [ 2:0] flags
 );
+  // the synchronized reset is a flop: checks start one edge after time 0
+  bit chk_on = 1'b0;
+  always @(posedge clk) chk_on <= 1'b1;
   a_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) valid && !ready |=> valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_on) valid && !ready |=> valid && $stable(
       data
   ) && $stable(
       chan
@@ -20,7 +23,7 @@ module env_stream_chk (
   ))
   else $error("env_stream_chk: %m: valid or payload changed before the handshake");
   a_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_on) !$isunknown(
       valid
   ) && !$isunknown(
       ready
