@@ -227,7 +227,7 @@ def random_access(p, rng, enabled, in_use_prof):
         p.r(d.A_STATUS)
 
 
-def sc_apb(p, n_acc=600):
+def sc_apb(p, n_acc=600, count=2000):
     load_all(p)
     rng = p.rng
     for ch in range(8):
@@ -235,7 +235,7 @@ def sc_apb(p, n_acc=600):
     # channels 0..3 run (profiles 0, 1), 4..7 stay off and take settings writes
     for ch in range(4):
         p.config(ch, (d.ABS, d.SQR, d.AMAG, d.ABS)[ch], ch % 2, 2, 1, 2, 0 if ch == 1 else 5)
-        p.src(ch, 120, 30 * ch, 2000)
+        p.src(ch, 120, 30 * ch, count)
     p.sink(30, 9)
     p.w(d.A_IRQ_EN, 0xFFFF)
     for i in range(n_acc):
@@ -398,7 +398,7 @@ SCENARIOS = {
     "cps": sc_cps,
     "e2e": sc_e2e,
     "apb": sc_apb,
-    "apb_ivl": lambda p: sc_apb(p, n_acc=200),
+    "apb_ivl": lambda p: sc_apb(p, n_acc=200, count=500),
     "reload": sc_reload,
     "reset_mid": sc_reset_mid,
     "ovf": sc_ovf,

@@ -1,6 +1,7 @@
 // Envelope demodulator bench: APB4 master. One transfer per call (setup phase, access phase,
 // completion on PREADY), random idle cycles between transfers and random PPROT; the monitor of
 // tb_env_top records every transfer, so the tasks return nothing.
+`timescale 1ns / 1ps
 module env_tb_apb (
     input  wire        clk,
     output reg         PSEL,
@@ -27,10 +28,20 @@ module env_tb_apb (
   end
 
   // pins change 1 ns after the edge, in program order (no two updates race in one time step)
+  // a non-negative draw from the module's seed (plain integer arithmetic in both simulators)
+  function integer draw;
+    input integer dummy;
+    integer v;
+    begin
+      v = $random(apb_seed);
+      draw = (v < 0) ? -(v + 1) : v;
+    end
+  endfunction
+
   task xfer(input reg wr, input reg [11:0] addr, input reg [31:0] data, input reg [3:0] strb);
     integer idle;
     begin
-      idle = $unsigned($random(apb_seed)) % (apb_idle_max + 1);
+      idle = draw(0) % (apb_idle_max + 1);
       if (idle > 0) begin
         PSEL    = 1'b0;
         PENABLE = 1'b0;

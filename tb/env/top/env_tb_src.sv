@@ -1,6 +1,7 @@
 // Envelope demodulator bench: input stream source. One sample generator per channel (period,
 // phase, count, jitter) over the channel's wave (data 15:0, flags 18:16), a queue in arrival
 // order and the stream pins; valid holds with its payload until the handshake; random gaps.
+`timescale 1ns / 1ps
 module env_tb_src #(
     parameter integer WAVE_N = 65536
 ) (
@@ -53,6 +54,16 @@ module env_tb_src #(
   end
 
   // channel ch emits count samples, the first phase cycles from now, then one per period
+  // a non-negative draw from the module's seed (plain integer arithmetic in both simulators)
+  function integer draw;
+    input integer dummy;
+    integer v;
+    begin
+      v = $random(src_seed);
+      draw = (v < 0) ? -(v + 1) : v;
+    end
+  endfunction
+
   task set_chan(input integer ch, input integer period, input integer phase, input integer count);
     begin
       src_period[ch] = period;
@@ -97,8 +108,7 @@ module env_tb_src #(
         src_idx[ch_i] = (src_idx[ch_i] + 1) % WAVE_N;
         src_left[ch_i] = src_left[ch_i] - 1;
         jit = 0;
-        if (src_jit_pct > 0)
-          jit = ($unsigned($random(src_seed)) % (src_period[ch_i] * src_jit_pct / 100 + 1));
+        if (src_jit_pct > 0) jit = (draw(0) % (src_period[ch_i] * src_jit_pct / 100 + 1));
         src_due[ch_i] = src_due[ch_i] + src_period[ch_i] + jit;
       end
     end

@@ -164,6 +164,7 @@ module tb_env_top;
     end
     if (armed_q && !(PSEL && PENABLE) && (PRDATA !== 32'd0 || PSLVERR !== 1'b0)) begin
       $display("ERROR: edge %0d: PRDATA or PSLVERR not zero outside an access", edge_n);
+      $fflush(rec);
       errors = errors + 1;
     end
     if (armed_q && PREADY !== 1'b1) begin
@@ -251,6 +252,7 @@ module tb_env_top;
       endcase
     end
     repeat (4) @(posedge clk);
+    $fflush(rec);
     $fdisplay(rec, "S %0d %0d %0d", src.src_gen_total, src.src_q_max, src.src_overrun);
     $fdisplay(rec, "E %0d", edge_n);
     $fclose(rec);
