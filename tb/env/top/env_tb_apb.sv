@@ -41,6 +41,8 @@ module env_tb_apb (
   task xfer(input reg wr, input reg [11:0] addr, input reg [31:0] data, input reg [3:0] strb);
     integer idle;
     begin
+      // off the clock edge: a caller may return right at an edge
+      #1;
       idle = draw(0) % (apb_idle_max + 1);
       if (idle > 0) begin
         PSEL    = 1'b0;
