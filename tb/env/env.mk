@@ -56,12 +56,14 @@ env-top-tests:
 	@$(MAKE) --no-print-directory env-top-cmp
 	@echo "env-top-tests: PASS"
 
-# A test run by both simulators leaves the same record.
+# A test run by both simulators delivers the same outputs per channel (channel, data, flags in
+# order); the edges differ, as the two simulators draw the bench's random idle cycles apart.
 ENV_BOTH := $(filter $(ENV_VL_TESTS),$(ENV_IVL_TESTS))
+env_outs = awk '/^O/{print $$4, $$5, $$6}' $(1) | sort -s -k1,1
 env-top-cmp:
 	@for t in $(ENV_BOTH); do \
-	  cmp -s $(ENV_BUILD)/vl/$$t.rec $(ENV_BUILD)/ivl/$$t.rec \
-	    || { echo "top env cmp $$t: Verilator and Icarus records differ"; exit 1; }; \
+	  cmp -s <($(call env_outs,$(ENV_BUILD)/vl/$$t.rec)) <($(call env_outs,$(ENV_BUILD)/ivl/$$t.rec)) \
+	    || { echo "top env cmp $$t: Verilator and Icarus outputs differ"; exit 1; }; \
 	  echo "top env cmp $$t: verilator == icarus ($$(grep -c '^O' $(ENV_BUILD)/vl/$$t.rec) outputs)"; \
 	done
 
