@@ -564,10 +564,10 @@ def main(argv=None):
         chk = Checker(parse(a.record), meta)
         chk.run()
     except Fail as exc:
-        print("FAIL: " + str(exc))
+        print("TEST FAILED: " + str(exc))
         return 1
     except (OSError, json.JSONDecodeError) as exc:
-        print("FAIL: " + str(exc))
+        print("TEST FAILED: " + str(exc))
         return 1
     fig = chk.fig
     for key, lats in sorted(chk.lat_idle.items()):
@@ -606,7 +606,7 @@ def main(argv=None):
     if chk.errors:
         for e in chk.errors[:3 * MAX_REPORT]:
             print("MISMATCH " + e)
-        print("FAIL %s: %d problems; %s" % (a.test, len(chk.errors), figs))
+        print("TEST FAILED %s: %d problems; %s" % (a.test, len(chk.errors), figs))
         return 1
     print("TEST PASSED %s %s" % (a.test, figs))
     return 0

@@ -36,6 +36,17 @@ SDF_CONTROL_WORD = re.compile(
 # Companion blocks: name -> (control units, data-word pattern inside them, control-word pattern
 # inside the other units). Each block adds its own entry.
 BLOCK_RULES = {}
+# Envelope demodulator: the sequencer, register bank, FIFOs, reset synchronizer and top are
+# control units except their data-word moves (samples, payload words, read data, settings
+# values); in the arithmetic and memory units, valid, strobe, first/last, phase, restart,
+# saturation-flag and write-enable logic is control.
+BLOCK_RULES["env"] = (
+    {"env_seq", "env_regs", "env_in", "env_out", "env_rst_sync", "env_top"},
+    re.compile(r"(_data\b|_data_|_data_q|_word|_flags_q|_x_q|_fhold|_prdata|_merged|_new\b|"
+               r"_coef_new|_wr_data|_cfg_new|_dec_new|regs_mode|regs_prof|regs_nbp|regs_nlp|"
+               r"regs_dm1|regs_shift|fmem_)"),
+    re.compile(r"(valid|_en\b|_en_|_first|_last|_restart|_phase|_sat|_ld_|_go|_rd_q|rst_n|"
+               r"_wr_q|_wr\b|_clamp|_hit|_gap|_cnt|_done)"))
 # Branch conditions of a control unit are control whatever they test.
 BRANCH = re.compile(r"^(if|else if|end else if)\b")
 

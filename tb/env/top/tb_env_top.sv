@@ -123,6 +123,7 @@ module tb_env_top;
     edge_n <= edge_n + 1;
     if (edge_n >= max_cycles) begin
       $display("WATCHDOG: %0d cycles without the end of the program", edge_n);
+      $display("TEST FAILED (watchdog)");
       $fdisplay(rec, "E %0d watchdog", edge_n);
       $fclose(rec);
       $finish;
@@ -257,7 +258,7 @@ module tb_env_top;
     $fdisplay(rec, "E %0d", edge_n);
     $fclose(rec);
     if (errors == 0) $display("SIM DONE checks=%0d", checks);
-    else $display("SIM FAILED errors=%0d", errors);
+    else $display("SIM FAILED errors=%0d: TEST FAILED (bench)", errors);
     $finish;
   end
 endmodule

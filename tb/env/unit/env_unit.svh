@@ -12,8 +12,7 @@ always @(posedge clk) begin
   cycle_n <= cycle_n + 1;
   if (cycle_n > max_cycles) begin
     $display("WATCHDOG: %0d cycles", cycle_n);
-    $display("TEST FAILED (watchdog)");
-    $finish;
+    $fatal(1, "TEST FAILED (watchdog)");
   end
 end
 initial begin
@@ -31,6 +30,6 @@ task automatic check(input bit ok, input string what);
 endtask
 task automatic finish_test(input string name);
   if (errors == 0 && checks > 0) $display("TEST PASSED %s checks=%0d", name, checks);
-  else $display("TEST FAILED %s errors=%0d checks=%0d", name, errors, checks);
+  else $fatal(1, "TEST FAILED %s errors=%0d checks=%0d", name, errors, checks);
   $finish;
 endtask
