@@ -160,6 +160,10 @@ def test_against_sosfilt(name, mode, nbp, nlp, dd, shift):
     y = np.array([o[0] for o in outs], dtype=float)
     y_ref = _dec_ref(f_ref, dd, shift)
     e_y = dd * e_f / 2 ** shift + 0.5
+    print("\nsosfilt %s NBP %d NLP %d D %d S %d: |u - ref| %.2f <= %.2f Q19, |f - ref| %.2f <= %.2f"
+          " Q19, |y - ref| %.3f <= %.3f LSB" % (name, nbp, nlp, dd, shift, np.abs(u - u_ref).max(),
+                                                e_u, np.abs(np.array(fins, dtype=float) - f_ref).max(),
+                                                e_f, np.abs(y - y_ref).max(), e_y))
     assert np.abs(y - y_ref).max() <= e_y, (np.abs(y - y_ref).max(), e_y)
 
 
@@ -189,6 +193,7 @@ def test_amag_against_hilbert(f_tone, nbp):
     e_d = e_v + e_q + d.COR_BOUND
     lo = half + 16
     err = np.abs(np.array(fins[lo:n - 64], dtype=float) - d_ref[lo:n - 64]).max()
+    print("\nhilbert %.0f Hz NBP %d: |d - |hilbert(u)|| %.1f <= %.1f Q19" % (f_tone, nbp, err, e_d))
     assert err <= e_d, (err, e_d)
     y = np.array([o[0] for o in outs], dtype=float)
     assert np.abs(y[lo:n - 64] - d_ref[lo:n - 64] / 16).max() <= e_d / 16 + 0.5
@@ -245,4 +250,6 @@ def test_defect_line(mode):
     assert not any(sats)
     y = [o[0] for o in outs][8:]
     f_peak, bin_w = ds.peak_frequency(y, FS / 16)
+    print("\ndefect line %s: %.1f Hz (defect %.1f Hz, bin %.1f Hz)" % (d.MODE_NAMES[mode], f_peak,
+                                                                      f_def, bin_w))
     assert abs(f_peak - f_def) <= bin_w, (f_peak, bin_w)
