@@ -80,6 +80,8 @@ thru8       8 channels at 200 kS/s (one sample every 50 cycles),   samples >= 12
             staggered arrivals, four profiles                      latency measured (lat_bad <= 0)
 burst8      as thru8, the eight samples of a period at once,       samples >= 12000, lost <= 0,
             10 % jitter                                            ready_low <= 0, outputs >= 1496
+rate_all    8 channels at 200 kS/s in each of the 45               samples >= 8640, lost <= 0,
+            configurations, the 8 samples of a period at once      ready_low <= 0
 thru_ivl    thru8 shortened, both simulators                       samples >= 1600, lost <= 0
 cps         all 45 configurations (mode x NBP x NLP): input        cps_configs >= 45, cps_bad <= 0,
             saturating (T from the handshake spacing of a full     lat_configs >= 45, lat_bad <= 0
@@ -187,6 +189,11 @@ decimator and flags, the chain against ``scipy.signal.sosfilt`` (ABS, SQR) and
 ``scipy.signal.hilbert`` (AMAG) within the bound of 9.4 computed for the test's coefficients,
 and the defect line of each mode. ``test_hilbert_gain_max_figure`` is a known failure: the FIR
 reaches 1.0054 at 0.425 fs, above the 1.001 of 5.4.
+
+Planted faults (scratch copies, never the product): the MAC's rounding term removed
+(``env_mac``, truncation instead of round to nearest) fails ``thru_ivl`` in the scoreboard
+(178 output mismatches); the ten mutants of section 5 are killed by the unit tests' own checks
+or bound assertions.
 
 8. Not covered
 ==============

@@ -178,6 +178,25 @@ def sc_cps(p):
                 p.stop_all()
 
 
+def sc_rate_all(p, per=24):
+    """Eight channels at 200 kS/s in every configuration (mode x NBP x NLP, all channels alike),
+    the eight samples of each 400-cycle period arriving at once: no sample lost, the input
+    FIFO never full."""
+    load_all(p)
+    rng = p.rng
+    for ch in range(8):
+        mixed_wave(p, ch, KINDS[ch % 4], WAVE_N, 1000 + ch)
+    for mode in (d.ABS, d.SQR, d.AMAG):
+        for nbp in range(5):
+            for nlp in range(3):
+                for ch in range(8):
+                    p.config(ch, mode, ch % 4, nbp, nlp, int(rng.choice([1, 4, 8])), 6)
+                for ch in range(8):
+                    p.src(ch, 400, 0, per)
+                p.drain(60)
+                p.stop_all()
+
+
 def sc_e2e(p, n=4096):
     """Impact train at 710 Hz on a 5 kHz resonance with noise, ABS, SQR and AMAG (channels 0 to
     2), then again on channels 3 to 5 with the other resonance profile; D = 16."""
@@ -396,6 +415,7 @@ SCENARIOS = {
     "burst8": lambda p: sc_thru8(p, burst=True, jitter=10),
     "thru_ivl": lambda p: sc_thru8(p, count=200),
     "cps": sc_cps,
+    "rate_all": sc_rate_all,
     "e2e": sc_e2e,
     "apb": sc_apb,
     "apb_ivl": lambda p: sc_apb(p, n_acc=200, count=500),
