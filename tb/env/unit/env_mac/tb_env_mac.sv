@@ -1,6 +1,6 @@
 // Unit bench of env_mac (envelope demodulator specification, sections 7.1 and 12.4): random
 // sums of 1..8 consecutive ops with every coefficient and data source, negation, zero mask and
-// write tag, against an exact 64-bit reference: mac_dmux in the issue cycle, the result, its
+// write tag, against an exact 64-bit reference: mac_data_e1 after the issue cycle, the result, its
 // saturation flag and write tag in cycle k + 5 of the last op, held until the next result.
 `timescale 1ns / 1ps
 module tb_env_mac;
@@ -13,7 +13,9 @@ module tb_env_mac;
   logic [19:0] smem_rd_data, dem_d;
   logic [16:0] hil_diff;
   logic [15:0] seq_x_q;
-  logic [19:0] mac_dmux, mac_res_q;
+  logic [19:0] mac_data_e1, mac_res_q;
+  logic [19:0] dv_prev;
+  logic dv_prev_valid = 0;
   logic mac_res_valid_q, mac_sat_q, mac_wr_q;
   logic [6:0] mac_waddr_q;
   env_mac u_dut (.*);
@@ -82,8 +84,9 @@ module tb_env_mac;
         default: dv = sx(hil_diff, 17);
       endcase
       if (seq_op_dzero_q) dv = 0;
-      if (seq_op_valid_q)
-        check(mac_dmux == 20'(dv), $sformatf("mac_dmux %h, model %h", mac_dmux, 20'(dv)));
+      // the data operand registered at the end of the issue cycle (port A write data)
+      if (dv_prev_valid)
+        check(mac_data_e1 == dv_prev, $sformatf("mac_data_e1 %h, model %h", mac_data_e1, dv_prev));
       case (seq_op_csel_q)
         0: c = sx(cmem_rd_data, 24);
         1: c = sx(hil_coef, 24);
@@ -125,6 +128,8 @@ module tb_env_mac;
         check(!mac_res_valid_q, "mac_res_valid_q without a result");
         if (res_known) check(mac_res_q == ref_res, "mac_res_q not held");
       end
+      dv_prev = 20'(dv);
+      dv_prev_valid = seq_op_valid_q;
       @(posedge clk);
       if (pend.size() > 0 && pend[0].due == k + 1) begin
         ref_res = pend[0].res;

@@ -1,6 +1,6 @@
 // Unit bench of env_state_mem (envelope demodulator specification, sections 8.1 and 12.9):
 // state array 128 x 20 with write ports A and B (both in one cycle, different words) and one
-// read port; delay line 248 x 16 with one write and two read ports, index 248..255 reads 0.
+// read port (port A data: the MAC's registered operand); delay line 248 x 16 with one write and two read ports, index 248..255 reads 0.
 `timescale 1ns / 1ps
 module tb_env_state_mem;
   `include "env_unit.svh"
@@ -8,7 +8,7 @@ module tb_env_state_mem;
   logic [19:0] smem_rd_data;
   logic        seq_smem_wr_en;
   logic [ 6:0] seq_smem_waddr;
-  logic [19:0] mac_dmux;
+  logic [19:0] mac_data_e1;
   logic        mac_res_valid_q;
   logic        mac_wr_q;
   logic [ 6:0] mac_waddr_q;
@@ -34,14 +34,14 @@ module tb_env_state_mem;
     for (int a = 0; a < 128; a++) begin
       seq_smem_wr_en = 1;
       seq_smem_waddr = 7'(a);
-      mac_dmux = 20'($random(seed));
+      mac_data_e1 = 20'($random(seed));
       if (a < 248) begin
         seq_dl_wr_q = 1;
         hil_dl_waddr = 8'(a);
         dem_v = 16'($random(seed));
       end
       @(posedge clk);
-      ref_st[a] = mac_dmux;
+      ref_st[a] = mac_data_e1;
       ref_dl[a] = dem_v;
       #1;
     end
@@ -56,7 +56,7 @@ module tb_env_state_mem;
     for (int k = 0; k < 8000; k++) begin
       seq_smem_wr_en = urand(2) == 1;
       seq_smem_waddr = 7'(urand(128));
-      mac_dmux = 20'($random(seed));
+      mac_data_e1 = 20'($random(seed));
       mac_res_valid_q = urand(2) == 1;
       mac_wr_q = urand(3) != 0;
       mac_waddr_q = 7'(urand(128));
@@ -73,7 +73,7 @@ module tb_env_state_mem;
       check(smem_dl_data_a == dl(hil_rd_addr_a), "delay-line read A");
       check(smem_dl_data_b == dl(hil_rd_addr_b), "delay-line read B");
       @(posedge clk);
-      if (seq_smem_wr_en) ref_st[seq_smem_waddr] = mac_dmux;
+      if (seq_smem_wr_en) ref_st[seq_smem_waddr] = mac_data_e1;
       if (mac_res_valid_q && mac_wr_q) ref_st[mac_waddr_q] = mac_res_q;
       if (seq_dl_wr_q) ref_dl[hil_dl_waddr] = dem_v;
       #1;
