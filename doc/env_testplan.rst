@@ -203,3 +203,45 @@ or bound assertions.
   against queues and the proof ``env_fifo`` proves it.
 * The scoreboard checks STATUS, IRQ_SUM and ``env_irq`` within the windows of section 1, not to
   the edge.
+
+9. Figures of the last run
+==========================
+
+Cycles per sample T measured by ``cps`` (handshake spacing with a full input FIFO) and latency
+L from an idle block measured on every output of ``cps`` and ``rate_all`` (input handshake
+edge to the edge ``env_out_valid`` rises), equal to tables 6.3 and 6.4 in all 45
+configurations (``cps_bad`` = 0, ``lat_bad`` = 0):
+
+=====  ====  ============  ============  ============
+mode   NBP   NLP 0 T / L   NLP 1 T / L   NLP 2 T / L
+=====  ====  ============  ============  ============
+ABS    0     3 / 8         11 / 16       16 / 21
+ABS    1     12 / 17       17 / 22       22 / 27
+ABS    2     17 / 22       22 / 27       27 / 32
+ABS    3     22 / 27       27 / 32       32 / 37
+ABS    4     27 / 32       32 / 37       37 / 42
+SQR    0     7 / 12        12 / 17       17 / 22
+SQR    1     16 / 21       21 / 26       26 / 31
+SQR    2     21 / 26       26 / 31       31 / 36
+SQR    3     26 / 31       31 / 36       36 / 41
+SQR    4     31 / 36       36 / 41       41 / 46
+AMAG   0..3  30 / 35       35 / 40       40 / 45
+AMAG   4     34 / 39       39 / 44       44 / 49
+=====  ====  ============  ============  ============
+
+* ``thru8`` and ``burst8``: 12,000 samples of eight channels at 200 kS/s in the worst
+  configuration, 12,000 taken, none lost, ``env_in_ready`` never low, 1,496 outputs bit-exact;
+  ``rate_all``: 8,640 samples over all 45 configurations, none lost, ready never low.
+* Against ``scipy.signal.sosfilt`` (model tests): ABS, NBP 4, NLP 2, D 8, S 7: band-pass output
+  16.5 Q19 units (bound 76.3), final value 26.0 (bound 203.5), output 1.64 LSB (bound 13.2);
+  SQR, NBP 4, NLP 2: output 3.2 LSB (bound 29.0). Against ``scipy.signal.hilbert``: 25 kHz tone
+  1,126 Q19 units (bound 1,159, dominated by the FIR gain term of 9.4), 60 kHz 260 (bound 288),
+  through two band-pass sections 1,067 (bound 1,150).
+* CORDIC: worst ``|m - 16 |(I, Q)||`` over the unit test's operands within 3 Q19 units (7.4).
+* End to end (``e2e`` on the RTL, ``test_defect_line`` on the model): the largest line of each
+  mode's envelope is at 705.6 Hz for a 710 Hz defect (bin 50.4 Hz on the RTL run, 12.6 Hz on
+  the model run).
+* Coverage (``make coverage-env``): 98/98 line and 184/184 branch points of ``rtl/env/*.v``,
+  no exclusion.
+* Proofs: ``env_fifo`` PASS (4 s), ``env_regs`` PASS (3 s), ``env_seq`` PASS (49 s).
+* Mutants: 7 killed, 3 proved equivalent, none survived.
