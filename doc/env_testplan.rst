@@ -241,7 +241,7 @@ AMAG   4     34 / 39       39 / 44       44 / 49
 * End to end (``e2e`` on the RTL, ``test_defect_line`` on the model): the largest line of each
   mode's envelope is at 705.6 Hz for a 710 Hz defect (bin 50.4 Hz on the RTL run, 12.6 Hz on
   the model run).
-* Coverage (``make coverage-env``): 98/98 line and 184/184 branch points of ``rtl/env/*.v``,
+* Coverage (``make coverage-env``): 99/99 line and 186/186 branch points of ``rtl/env/*.v``,
   no exclusion.
 * Proofs: ``env_fifo`` PASS (4 s), ``env_regs`` PASS (3 s), ``env_seq`` PASS (49 s).
 * Mutants: 7 killed, 3 proved equivalent, none survived.
