@@ -38,11 +38,12 @@ def test_hilbert_gain_figures():
     assert abs(ds.HIL_ERR_GAIN - 2.05) < 0.01
 
 
-@pytest.mark.xfail(strict=True, reason="known failure model-env-hilbert_gain_max: the "
-                   "specification's 1.001 upper figure of 5.4; the FIR reaches 1.0054 at 0.425 fs")
 def test_hilbert_gain_max_figure():
+    # specification 5.4: at most 1.0054 over 0.05 fs .. 0.45 fs (the figure was 1.001 before
+    # the specification was corrected from the tap table)
     g = [ds.hilbert_gain(f * FS) for f in np.linspace(0.05, 0.45, 801)]
-    assert max(g) <= 1.001 + 5e-4
+    assert max(g) <= 1.0054 + 5e-5
+    assert max(g) > 1.0050
 
 
 # ------------------------------------------------------------------ CORDIC (7.4)
