@@ -38,3 +38,19 @@ def steps(length, levels, dwell, noise=0.0, rng=None):
         rng = rng if rng is not None else np.random.default_rng(0)
         wave += rng.uniform(-noise, noise, length)
     return wave
+
+
+def manchester(bits, one_rises=True, skip=()):
+    """Manchester line code of a bitstream: two half-bit levels per bit, the second the inverse
+    of the first (a mid-bit transition in every bit). one_rises: a 1 is sent low then high
+    (IEEE 802.3), else high then low. Bits whose index is in skip keep their first level for the
+    whole bit (no mid-bit transition: a decode error). Returns uint8 levels, length 2 len(bits)."""
+    bits = np.asarray(bits, dtype=np.uint8) & 1
+    first = (1 - bits) if one_rises else bits.copy()
+    second = 1 - first
+    for index in skip:
+        second[index] = first[index]
+    levels = np.empty(2 * len(bits), dtype=np.uint8)
+    levels[0::2] = first
+    levels[1::2] = second
+    return levels

@@ -67,6 +67,13 @@ module sdf_tb_apb (
   integer slverrs;
   integer err_kinds[0:7];  // PSLVERR by cause, for the test's figures
   logic b2b;  // the next transfer follows without an idle cycle
+  integer resets_seen;  // rst_n assertions so far
+  integer aborts;  // transfers cut by a reset
+  integer abort_setup;  // of them, cut in the setup phase
+
+  // A reset asserted during a transfer ends it: the master drops PSEL as a master in reset would.
+  initial resets_seen = 0;
+  always @(negedge rst_n) resets_seen = resets_seen + 1;
 
   genvar gc;
   generate
@@ -113,6 +120,8 @@ module sdf_tb_apb (
     writes = 0;
     reads = 0;
     slverrs = 0;
+    aborts = 0;
+    abort_setup = 0;
     b2b = 1'b0;
     for (i = 0; i < 8; i = i + 1) err_kinds[i] = 0;
     reset_model();
@@ -262,6 +271,21 @@ module sdf_tb_apb (
     checks = checks + 1;
   endtask
 
+  // A transfer cut by a reset: no record, no change to the model (the reset clears it), PRDATA
+  // and PSLVERR 0 in reset.
+  task automatic abort_xfer(input logic in_setup, output logic [31:0] rdata, output logic err);
+    psel = 1'b0;
+    penable = 1'b0;
+    aborts = aborts + 1;
+    if (in_setup) abort_setup = abort_setup + 1;
+    #1;
+    if (!rst_n && (prdata !== 32'd0 || pslverr !== 1'b0))
+      $fatal(1, "sdf_tb_apb: PRDATA %h PSLVERR %b in reset", prdata, pslverr);
+    rdata = 32'd0;
+    err = 1'b0;
+    checks = checks + 1;
+  endtask
+
   // One transfer: setup phase after a falling clk edge, access phase ending at edge w.
   task automatic xfer(input logic write, input logic [11:0] addr, input logic [31:0] wdata,
                       input logic [3:0] strb, output logic [31:0] rdata, output logic err);
@@ -272,8 +296,16 @@ module sdf_tb_apb (
     logic [31:0] old_value;
     logic [31:0] merged;
     logic [31:0] new_value;
+    integer resets_at_start;
     if (!b2b) @(negedge clk);
     b2b = 1'b0;
+    resets_at_start = resets_seen;
+    if (!rst_n) begin
+      // no transfer starts in reset: wait for the release
+      wait (rst_n);
+      @(negedge clk);
+      resets_at_start = resets_seen;
+    end
     psel = 1'b1;
     penable = 1'b0;
     pwrite = write;
@@ -290,9 +322,17 @@ module sdf_tb_apb (
     new_value = merged & writable_mask(kind);
     cause = write ? write_error(addr, merged) : (kind == K_NONE ? 1 : 0);
     @(negedge clk);
+    if (resets_seen != resets_at_start) begin
+      abort_xfer(1'b1, rdata, err);
+      return;
+    end
     setup_edge = tb_edge;
     penable = 1'b1;
     @(posedge clk);
+    if (resets_seen != resets_at_start) begin
+      abort_xfer(1'b0, rdata, err);
+      return;
+    end
     rdata = prdata;
     err   = pslverr;
     if (pready !== 1'b1) $fatal(1, "sdf_tb_apb: PREADY not 1 in the access phase");

@@ -41,6 +41,9 @@ module sdf_tb_sink (
     end
   end
 
+  // a reset shorter than a clock cycle ends the held sample too
+  always @(negedge rst_n) valid_q = 1'b0;
+
   always @(negedge clk) begin
     if (!rst_n || !armed) begin
       valid_q = 1'b0;

@@ -442,6 +442,61 @@ task automatic scen_reset_mid();
   drain();
 endtask
 
+// ---------------------------------------------------------------- reset during an APB transfer
+// Resets asserted in the setup phase, in the access phase and just after a transfer, of random
+// accesses (writes of settings, CTRL, W1C, enables, reads) while channels stream: the cut
+// transfer has no effect, PRDATA and PSLVERR are 0 in reset, the whole map reads back its reset
+// values afterwards, and the channels restart and stream again.
+task automatic reset_in_xfer(input integer phase, input integer hold);
+  fork
+    apb_random();
+    begin
+      repeat (phase) @(negedge clk);
+      do_reset(hold);
+    end
+  join
+endtask
+
+task automatic readback_map();
+  integer addr;
+  logic [31:0] rdata;
+  logic err;
+  for (addr = 0; addr < 12'h200; addr = addr + 4) apb_xfer(1'b0, addr, 0, 0, rdata, err);
+endtask
+
+task automatic start_apb_reset_run();
+  integer ch;
+  mclk_on(rnd() % 3);
+  for (ch = 0; ch < 4; ch = ch + 1) src_internal(ch, 2000 + 2500 * ch, 1000);
+  for (ch = 4; ch < 8; ch = ch + 1) src_external(ch, ch % 2, 50000 + 12500 * (ch % 3), 25000, 2000);
+  for (ch = 0; ch < 8; ch = ch + 1)
+    ch_setup(ch, clk_word(ch >= 4, ch % 2 && ch >= 4, ch < 4 ? ch % 3 : 0), df_word(
+             1 + ch % 4, 8 + 4 * ch, 2), 0, cmp_word(2, 4, 2), thr_word(10, -10), sup_word(60, 12));
+  wr(SDF_A_IRQ_EN, 32'hFFFF_FFFF);
+  wr(SDF_A_IRQ_EN2, 32'h0000_01FF);
+  wr(SDF_A_FIFO_CTRL, 32'd6);
+  for (ch = 0; ch < 8; ch = ch + 1) ctrl(ch, C_ALL);
+endtask
+
+task automatic scen_apb_reset();
+  integer round;
+  ready_mode = RDY_RANDOM;
+  ready_pct  = 80;
+  start_apb_reset_run();
+  for (round = 0; round < arg_int("rounds", 12); round = round + 1) begin
+    run_for(300 + rnd() % 400);
+    reset_in_xfer(round % 3, 1 + rnd() % 4);
+    readback_map();
+    start_apb_reset_run();
+  end
+  run_for(800);
+  check(u_apb.abort_setup > 0 && u_apb.aborts > u_apb.abort_setup,
+        "resets did not cut transfers in both phases");
+  $display("tb_sdf_top: %0d transfers cut by reset, %0d of them in the setup phase", u_apb.aborts,
+           u_apb.abort_setup);
+  drain();
+endtask
+
 // ---------------------------------------------------------------- random
 // Channel settings drawn at random: clock mode, rate, polarity, SDLY (sometimes >= 2H), order,
 // ratio, shift, offset, comparator, supervision.
@@ -572,7 +627,8 @@ task automatic scen_random();
         9:
         if (resets_left > 0 && rnd() % 2) begin
           resets_left = resets_left - 1;
-          do_reset(1 + rnd() % 6);
+          if (rnd() % 2) reset_in_xfer(rnd() % 2, 1 + rnd() % 6);
+          else do_reset(1 + rnd() % 6);
           mclk_on(rnd() % 4);
           for (ch = 0; ch < 8; ch = ch + 1) random_channel(ch);
           for (ch = 0; ch < 8; ch = ch + 1) ctrl(ch, random_ctrl());
@@ -594,6 +650,7 @@ task automatic run_scenario();
   else if (scen_name == "fifo_ovf") scen_fifo_ovf();
   else if (scen_name == "apb_illegal") scen_apb_illegal();
   else if (scen_name == "reset_mid") scen_reset_mid();
+  else if (scen_name == "apb_reset") scen_apb_reset();
   else if (scen_name.len() >= 4 && scen_name.substr(0, 3) == "rand") scen_random();
   else $fatal(1, "tb_sdf_top: unknown scenario %s", scen_name);
 endtask

@@ -95,6 +95,11 @@ module tb_sdf_top;
   logic src_clk_hold[0:7];
   logic src_stuck_en[0:7];
   logic src_stuck_val[0:7];
+  logic src_manch[0:7];
+  logic [31:0] src_manch_bit_ps[0:7];
+  logic src_manch_rise[0:7];
+  logic src_manch_skip[0:7];
+  logic src_manch_skipped[0:7];
 
   sdf_tb_apb u_apb (
       .clk         (clk),
@@ -125,18 +130,23 @@ module tb_sdf_top;
           .CHANNEL (gc),
           .PHASE_PS(1001 + 1554 * gc)
       ) u_src (
-          .mclk_out   (sdf_mclk_out),
-          .ext_mode   (src_ext[gc]),
-          .fall_active(src_fall[gc]),
-          .hi_ps      (src_hi_ps[gc]),
-          .lo_ps      (src_lo_ps[gc]),
-          .hold_ps    (src_hold_ps[gc]),
-          .iso_ps     (src_iso_ps[gc]),
-          .clk_hold   (src_clk_hold[gc]),
-          .stuck_en   (src_stuck_en[gc]),
-          .stuck_val  (src_stuck_val[gc]),
-          .mdat       (sdf_mdat[gc]),
-          .mclk_in    (sdf_mclk_in[gc])
+          .mclk_out      (sdf_mclk_out),
+          .ext_mode      (src_ext[gc]),
+          .fall_active   (src_fall[gc]),
+          .hi_ps         (src_hi_ps[gc]),
+          .lo_ps         (src_lo_ps[gc]),
+          .hold_ps       (src_hold_ps[gc]),
+          .iso_ps        (src_iso_ps[gc]),
+          .clk_hold      (src_clk_hold[gc]),
+          .stuck_en      (src_stuck_en[gc]),
+          .stuck_val     (src_stuck_val[gc]),
+          .manch_mode    (src_manch[gc]),
+          .manch_bit_ps  (src_manch_bit_ps[gc]),
+          .manch_one_rise(src_manch_rise[gc]),
+          .manch_skip    (src_manch_skip[gc]),
+          .manch_skipped (src_manch_skipped[gc]),
+          .mdat          (sdf_mdat[gc]),
+          .mclk_in       (sdf_mclk_in[gc])
       );
       sdf_tb_cap #(
           .CHANNEL(gc)
@@ -388,6 +398,7 @@ module tb_sdf_top;
   // Modulator of channel ch on the block's clock: isolator and modulator delays in ps.
   task automatic src_internal(input integer ch, input integer iso_ps, input integer hold_ps);
     src_ext[ch] = 1'b0;
+    src_manch[ch] = 1'b0;
     src_fall[ch] = 1'b0;
     src_iso_ps[ch] = iso_ps;
     src_hold_ps[ch] = hold_ps;
@@ -400,10 +411,31 @@ module tb_sdf_top;
     if (period_ps < 4 * CLK_PS || high_ps < 3 * CLK_PS / 2 || period_ps - high_ps < 3 * CLK_PS / 2)
       $fatal(1, "tb_sdf_top: channel %0d clock outside the specification's limits", ch);
     src_ext[ch] = 1'b1;
+    src_manch[ch] = 1'b0;
     src_fall[ch] = fall;
     src_hi_ps[ch] = high_ps;
     src_lo_ps[ch] = period_ps - high_ps;
     src_hold_ps[ch] = hold_ps;
+  endtask
+
+  // Modulator of channel ch sending Manchester code on sdf_mdat alone: bit period in ps (at
+  // least 8 clk cycles), a 1 sent low then high when one_rise.
+  task automatic src_manchester(input integer ch, input integer bit_ps, input logic one_rise);
+    if (bit_ps < 8 * CLK_PS)
+      $fatal(1, "tb_sdf_top: channel %0d Manchester bit rate over clk/8", ch);
+    src_ext[ch] = 1'b0;
+    src_manch[ch] = 1'b1;
+    src_manch_bit_ps[ch] = bit_ps;
+    src_manch_rise[ch] = one_rise;
+  endtask
+
+  // One Manchester bit of channel ch sent without its mid-bit transition.
+  task automatic manch_error(input integer ch);
+    logic skipped_before;
+    skipped_before = src_manch_skipped[ch];
+    src_manch_skip[ch] = 1'b1;
+    wait (src_manch_skipped[ch] != skipped_before);
+    src_manch_skip[ch] = 1'b0;
   endtask
 
   // All settings of a stopped channel.
@@ -448,11 +480,14 @@ module tb_sdf_top;
     for (ch = 0; ch < 8; ch = ch + 1) if (u_apb.ctrl_q[ch] != 0) ctrl(ch, 4'd0);
     ready_mode = RDY_ALWAYS;
     waited = 0;
+    // the sink counts idle cycles at the falling edge: read after it (same in both simulators)
     @(negedge clk);
+    #1;
     while (sink_idle < 40) begin
       waited = waited + 1;
       if (waited > 5000) $fatal(1, "tb_sdf_top: stream not drained");
       @(negedge clk);
+      #1;
     end
     rd(SDF_A_FIFO_STAT, level);
     check(level == 0, "FIFO not empty after the drain");
@@ -512,6 +547,10 @@ module tb_sdf_top;
       src_clk_hold[ch] = 1'b0;
       src_stuck_en[ch] = 1'b0;
       src_stuck_val[ch] = 1'b0;
+      src_manch[ch] = 1'b0;
+      src_manch_bit_ps[ch] = 8 * CLK_PS;
+      src_manch_rise[ch] = 1'b1;
+      src_manch_skip[ch] = 1'b0;
     end
     if (!$value$plusargs("test=%s", test_name)) $fatal(1, "tb_sdf_top: +test=NAME missing");
     if (!$value$plusargs("scen=%s", scen_name)) scen_name = test_name;
