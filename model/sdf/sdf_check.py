@@ -4,7 +4,9 @@ Usage: python3 model/sdf/sdf_check.py RECORD [--test NAME] [--expect KEY>=N | KE
 
 RECORD is the bench's line record (tb/sdf/top/tb_sdf_top.sv writes it):
   X edge level          rst_n: 0 asserted after edge, 1 first edge with rst_n high
-  C ch s bit            a bit at the pins by section 4: sample edge s, value
+  C ch s bit            a bit at the pins by 4.1, 4.2: sample edge s, value (first flop)
+  L t ch level          Manchester-mode channel: first synchronizer flop took level at t,
+                        the other level at t - 1 (decoded by the model, 4.3)
   W w addr wdata strb err newval    APB write ending at w (hex), register value after it
   R s addr prdata err   APB read, PRDATA loaded at s (hex)
   G g                   sync pin: first synchronizer flop high at g, low at g - 1
@@ -14,9 +16,13 @@ RECORD is the bench's line record (tb/sdf/top/tb_sdf_top.sv writes it):
   F edge ch kind value  live flag (hi, lo, loss, stuck) after edge
   M edge value          sdf_mclk_out after edge
   D edge ch             fifo_drop_q of ch high after edge
+  Q edge ch             the FIFO takes a sample of ch at edge (comb_valid_q[ch] high before)
+  U edge ch             sup_mderr_q of ch high after edge (decode error t_e = edge - 3)
   E edge                end of the run
 Every stream sample, FIFO drop, live flag edge, sdf_irq edge and read of a status-like
-register is compared with sdf_timeline.py. Prints one "TEST PASSED" line with the figures, or
+register is compared with sdf_timeline.py; every FIFO write must come exactly SDF_DF_LAT = 20
+edges after the capture of its window's last bit, every trip at the edge of 6.4 (c_k + 7 + V),
+every step trip within the bound of 6.4. Prints one "TEST PASSED" line with the figures, or
 the first mismatches and exits 1.
 """
 
@@ -32,7 +38,7 @@ import sdf_timeline as tl  # noqa: E402
 
 KINDS = ("hi", "lo", "loss", "stuck")
 MAX_REPORT = 8
-PRESENT_DELAYS = (0, 1, 2, 3)
+PRESENT_DELAYS = (0,)  # section 8: presented from the write edge when nothing is ahead
 FIT_SAMPLES = 400  # presentations that decide the fit; the check then covers all
 
 
@@ -50,6 +56,9 @@ class Record:
         self.mclk = []
         self.live = {kind: [[] for _ in range(d.NCH)] for kind in KINDS}
         self.drops = []
+        self.lines = [[] for _ in range(d.NCH)]
+        self.writes_q = []
+        self.mderr = []
         self.end = None
         with open(path) as handle:
             for number, line in enumerate(handle, 1):
@@ -91,6 +100,12 @@ class Record:
             self.live[f[3]][int(f[2])].append((int(f[1]), int(f[4])))
         elif tag == "D":
             self.drops.append((int(f[1]), int(f[2])))
+        elif tag == "L":
+            self.lines[int(f[2])].append((int(f[1]), int(f[3])))
+        elif tag == "Q":
+            self.writes_q.append((int(f[1]), int(f[2])))
+        elif tag == "U":
+            self.mderr.append((int(f[1]), int(f[2])))
         elif tag == "E":
             self.end = int(f[1])
         else:
@@ -137,7 +152,24 @@ class Checker:
             "trip_irq": 0,
             "aligned": 0,
             "mclk_edges": 0,
+            "fifo_writes": 0,
+            "lat_fix_min": 0,
+            "lat_fix_max": 0,
+            "trips_vote": 0,
+            "step_trips": 0,
+            "step_slack_min": 0,
+            "man_bits": 0,
+            "man_chans": 0,
+            "man_kbps_min": 0,
+            "man_errors": 0,
+            "staged": 0,
+            "staged_used": 0,
+            "pend_reads": 0,
+            "meta_holds": 0,
         }
+        self.fix_lats = []
+        self.step_slacks = []
+        self.man_rates = []
         self.trip_lats = []
         self.fits = []
 
@@ -215,6 +247,7 @@ class Checker:
             within(rec.writes, start, end),
             within(rec.sync_edges, start, end, key=lambda g: g),
             within(rec.pops, start, end, key=lambda p: p),
+            [within(c, start, end) for c in rec.lines],
         )
         return seg
 
@@ -250,6 +283,30 @@ class Checker:
         self.stats["samples"] += len(shown)
         if self.stats["lat_max"] > d.DF_LAT_MAX:
             self.error("%s: sample latency %d over the bound %d" % (tag, self.stats["lat_max"], d.DF_LAT_MAX))
+        # fixed latency (5.4): every FIFO write of the design, kept or dropped, against the
+        # capture edge of its window's last bit; any value but 20 fails
+        model_writes = sorted(accepted + drops, key=lambda s: (s["W"], s["ch"]))
+        model_writes = [s for s in model_writes if s["W"] <= end]
+        seen_writes = sorted(within(rec.writes_q, start, end))
+        by_key = {(s["W"], s["ch"]): s for s in model_writes}
+        for edge, ch in seen_writes:
+            sample = by_key.get((edge, ch))
+            if sample is None:
+                # the design wrote a sample the model has not at that edge: its latency
+                near = [s for s in model_writes if s["ch"] == ch and abs(s["W"] - edge) <= 8]
+                lat = (edge - near[0]["c_last"]) if near else None
+                self.error("%s: FIFO write of ch %d at edge %d: no model sample there (latency %s)"
+                           % (tag, ch, edge, lat))
+                break
+            self.fix_lats.append(edge - sample["c_last"])
+        if len(seen_writes) != len(model_writes):
+            missing = [(s["W"], s["ch"]) for s in model_writes if (s["W"], s["ch"]) not in set(seen_writes)]
+            self.error("%s: FIFO writes: model %d, design %d (first missing %s)"
+                       % (tag, len(model_writes), len(seen_writes), missing[:4]))
+        self.stats["fifo_writes"] += len(seen_writes)
+        bad = [lat for lat in self.fix_lats if lat != d.DF_LAT]
+        if bad:
+            self.error("%s: sample latency %d, the fixed latency is %d" % (tag, bad[0], d.DF_LAT))
         # FIFO drops
         model_drops = sorted((s["W"], s["ch"]) for s in drops if s["W"] <= end)
         seen_drops = sorted(within(rec.drops, start, end))
@@ -267,11 +324,22 @@ class Checker:
                 self.compare_changes("%s: ch %d live %s" % (tag, ch, kind), changes, rec.live[kind][ch], start, end)
             self.stats["trips"] += len([t for t in trips if t[1] <= end])
             # trip latency as the design shows it: its live flag's rise after the output's last
-            # capture edge c_k (section 6.3: c_k + 7)
-            for kind, _edge, c_last, _value in trips:
+            # capture edge c_k (6.4: c_k + 7 + V), every trip
+            for kind, edge, c_last, _value, vote in trips:
+                if edge > end:
+                    continue
                 rises = [e for e, v in rec.live[kind.lower()][ch] if v and c_last < e <= end]
                 if rises and rises[0] <= c_last + 2 * d.CMP_LAT:
                     self.trip_lats.append(rises[0] - c_last)
+                    if rises[0] - c_last != d.CMP_LAT + vote:
+                        self.error("%s: ch %d %s trip latency %d, 6.4 gives %d"
+                                   % (tag, ch, kind, rises[0] - c_last, d.CMP_LAT + vote))
+                else:
+                    self.error("%s: ch %d %s trip of the model at %d not seen" % (tag, ch, kind, edge))
+                self.stats["trips_vote"] += vote
+            self.step_trips(seg, ch, rec, tag, end)
+            # Manchester: decoded bits and rate, decode errors against sup_mderr_q
+            self.manchester(seg, ch, rec, tag, start, end)
             self.stats["loss"] += len([c for c in loss if c[1] and c[0] <= end])
             self.stats["stuck"] += len([c for c in stuck if c[1] and c[0] <= end])
         live_sig = {kind: [self.step(live[kind][ch]) for ch in range(d.NCH)] for kind in KINDS}
@@ -314,12 +382,95 @@ class Checker:
                         expect |= int(live_sig[kind][ch].value_after(before)) << (lsb + ch)
             elif d.A_CH_BASE <= addr < d.A_CH_END and (addr - d.A_CH_BASE) % d.A_CH_STRIDE == d.O_DATA:
                 expect = data_regs[(addr - d.A_CH_BASE) // d.A_CH_STRIDE].value_after(before)
+            elif d.A_CH_BASE <= addr < d.A_CH_END and (addr - d.A_CH_BASE) % d.A_CH_STRIDE in (
+                    d.O_DF, d.O_DF_OFS, d.O_CMP, d.O_CMP_THR):
+                # the live settings read the set in force (9.4)
+                ch = (addr - d.A_CH_BASE) // d.A_CH_STRIDE
+                offset = (addr - d.A_CH_BASE) % d.A_CH_STRIDE
+                in_force, _pend = seg.df_sets(ch) if offset in (d.O_DF, d.O_DF_OFS) else seg.cmp_sets(ch)
+                expect = in_force.value_after(before)[0 if offset in (d.O_DF, d.O_CMP) else 1]
+            elif d.A_CH2_BASE <= addr < d.A_CH2_END and (addr - d.A_CH2_BASE) % d.A_CH_STRIDE == d.O2_PEND:
+                ch = (addr - d.A_CH2_BASE) // d.A_CH_STRIDE
+                expect = int(seg.df_sets(ch)[1].value_after(before)) << d.F_PEND_DF
+                expect |= int(seg.cmp_sets(ch)[1].value_after(before)) << d.F_PEND_CMP
+                self.stats["pend_reads"] += expect != 0
+            elif d.A_CH2_BASE <= addr < d.A_CH2_END and (addr - d.A_CH2_BASE) % d.A_CH_STRIDE == d.O2_MDEC:
+                expect = seg.mdec_count((addr - d.A_CH2_BASE) // d.A_CH_STRIDE).value_after(before)
             if expect is None:
                 continue
             self.stats["reads"] += 1
             if prdata != expect:
                 self.error("%s: read at %d of 0x%03x: model %08x, design %08x" % (tag, edge, addr, expect, prdata))
+        # staged sets: pending writes, and outputs whose set differs from the one at their start
+        for ch in range(d.NCH):
+            for sets in (seg.df_sets(ch), seg.cmp_sets(ch)):
+                self.stats["staged"] += len([1 for _e, v in sets[1].changes() if v])
         self.stats["segments"] += 1
+
+    def step_trips(self, seg, ch, rec, tag, end):
+        """Trips at clean steps (6.4): bits all -1 for long enough that the last W decisions
+        and the window are all under, then all +1 (HI with THR_HI = Rc^Nc, the full window), or
+        the mirror for LO with THR_LO = -Rc^Nc. The live flag must rise for the output whose last
+        bit is the T-th full window after the step, at most k_trip = j + Nc(Rc - 1) + T Rc - 1,
+        on LIVE at c_k + 7 + V."""
+        in_force, _pend = seg.cmp_sets(ch)
+        for on, off, order, ratio, bits, edges, evf in seg.cmp_runs(ch):
+            full = ratio**order
+            for kind, pos, level in (("hi", 0, 1), ("lo", 1, 0)):
+                vote = evf[pos]
+                window, threshold = vote if vote else (1, 1)
+                need_before = order * (ratio - 1) + 1 + window * ratio
+                j = 0
+                while j < len(bits):
+                    if bits[j] != level or j < need_before or any(b == level for b in bits[j - need_before : j]):
+                        j += 1
+                        continue
+                    bound = j + order * (ratio - 1) + threshold * ratio - 1
+                    if bound >= len(bits) or any(b != level for b in bits[j : bound + 1]):
+                        j += 1
+                        continue
+                    k_m = [k for k in range(ratio - 1, len(bits), ratio) if k >= j + order * (ratio - 1)]
+                    k_exact = k_m[threshold - 1] if len(k_m) >= threshold else None
+                    x_edge = edges[k_exact] + d.CMP_BOUND_LAT if k_exact is not None else None
+                    if x_edge is None or x_edge + 1 > min(off, end):
+                        break
+                    cmp_word, thr_word = in_force.value_after(x_edge - 1)
+                    _o, _r, _hyst, thr_hi, thr_lo = model.cmp_fields(cmp_word, thr_word)
+                    if (kind == "hi" and thr_hi != full) or (kind == "lo" and thr_lo != -full):
+                        break
+                    lat = d.CMP_LAT + (d.EVF_LAT if vote else 0)
+                    rises = [e for e, v in rec.live[kind][ch] if v and edges[j] < e <= end]
+                    self.stats["step_trips"] += 1
+                    self.step_slacks.append(bound - k_exact)
+                    if not rises or rises[0] != edges[k_exact] + lat:
+                        self.error("%s: ch %d step at bit %d (edge %d): %s rises at %s, 6.4 gives edge %d "
+                                   "(bit %d, bound %d)" % (tag, ch, j, edges[j], kind.upper(),
+                                                          rises[:1], edges[k_exact] + lat, k_exact, bound))
+                    j = bound + 1
+
+    def manchester(self, seg, ch, rec, tag, start, end):
+        bits = 0
+        first = last = None
+        for on, off in seg.run_intervals(ch, d.F_EN, d.F_EN):
+            if seg.clk_mode(ch, on)[0] != d.MODE_MAN:
+                continue
+            caps = [c for c, _b in seg.captured(ch) if on < c < off]
+            bits += len(caps)
+            if caps:
+                first = caps[0] if first is None else first
+                last = caps[-1]
+        if bits:
+            self.stats["man_bits"] += bits
+            if bits >= 100:
+                self.stats["man_chans"] += 1
+                # bits per second at 80 MHz, in kbit/s
+                self.man_rates.append(int((bits - 1) * 80000 / (last - first)))
+        model_err = [t + 3 for t in seg.decode_errors(ch) if t + 3 <= end]
+        seen_err = sorted(e for e, c in rec.mderr if c == ch and start <= e <= end)
+        if model_err != seen_err:
+            self.error("%s: ch %d decode errors (sup_mderr_q after edge): model %s, design %s"
+                       % (tag, ch, model_err[:MAX_REPORT], seen_err[:MAX_REPORT]))
+        self.stats["man_errors"] += len(model_err)
 
     @staticmethod
     def aligned(seg, samples):
@@ -378,6 +529,15 @@ class Checker:
         if self.trip_lats:
             self.stats["trip_lat_min"] = min(self.trip_lats)
             self.stats["trip_lat_max"] = max(self.trip_lats)
+        if self.fix_lats:
+            self.stats["lat_fix_min"] = min(self.fix_lats)
+            self.stats["lat_fix_max"] = max(self.fix_lats)
+        if self.step_slacks:
+            self.stats["step_slack_min"] = min(self.step_slacks)
+        if self.man_rates:
+            self.stats["man_kbps_min"] = min(self.man_rates)
+        if "meta_holds" in self.rec.header:
+            self.stats["meta_holds"] = int(self.rec.header["meta_holds"])
         delays = {delay for _, delay in self.fits}
         if len(delays) > 1:
             self.error("FIFO presentation delay differs between resets: %s" % sorted(delays))

@@ -32,7 +32,11 @@ DF_DIFF_W = 35  # raw - offset
 DF_OFS_W = 32  # signed offset
 DF_SHIFT_W = 5  # 0..31
 NSLOT = 8  # comb schedule: one channel per cycle, slot = channel
-DF_LAT_MAX = 24  # capture edge of the last bit to the stream, bound
+DF_LAT_MAX = 24  # release 1.0 bound, kept: the fixed latency meets it
+DF_LAT = 20  # capture edge of the last bit to the FIFO write, fixed (release 1.1)
+DF_BOUND_LAT = 2  # capture edge of the last bit to the offset-set commit
+AGE_W = 3  # request age: cycles waited for the comb slot
+AGE_MAX = 7  # largest wait of a request
 
 # ---------------------------------------------------------------- comparator filter
 CMP_ORD_MIN = 1
@@ -44,6 +48,11 @@ CMP_RAW_W = 17  # after the +2^15 fix-up
 CMP_CMP_W = 18  # threshold and hysteresis arithmetic
 THR_W = 16  # signed thresholds
 HYST_W = 16  # unsigned hysteresis
+CMP_BOUND_LAT = 7  # capture edge to the compare edge x_m, threshold-set commit
+EVF_LAT = 1  # vote stage after the compare edge
+EVF_W_MAX = 32  # event-filter window, decisions
+EVF_F_W = 5  # W_M1 and T_M1 field width
+EVF_CNT_W = 6  # decision counts 0..32
 
 # ---------------------------------------------------------------- clocks, supervision
 MCLK_DIV_W = 6  # ratio 2 x (MCLK_DIV + 2) = 4..130
@@ -51,10 +60,17 @@ MCLK_HALF_OFS = 2  # half period H = MCLK_DIV + 2
 SDLY_W = 7  # internal sample delay 0..127
 TIMEOUT_W = 16  # missing-clock timeout, clk cycles, 0 off
 STUCK_W = 8  # stuck-data run length, bits, 0 off; counter saturates
-MODE_INT = 0b0  # clk divided, sample SDLY cycles after sdf_mclk_out rises
-MODE_EXT = 0b1  # sdf_mclk_in synchronized and edge-detected
-CKPOL_RISE = 0b0
-CKPOL_FALL = 0b1
+MODE_W = 2  # clock mode {CLK.MAN, CLK.MODE}
+MODE_INT = 0  # clk divided, sample SDLY cycles after sdf_mclk_out rises
+MODE_EXT = 1  # sdf_mclk_in synchronized and edge-detected
+MODE_MAN = 2  # Manchester: bit clock recovered from the data line
+CKPOL_RISE = 0b0  # external: rising edge; Manchester: IEEE 802.3 coding
+CKPOL_FALL = 0b1  # external: falling edge; Manchester: inverse coding
+MPER_W = 8  # Manchester nominal bit period, clk cycles
+MPER_MIN = 8  # bit rate up to clk/8
+MDEC_CNT_W = 9  # decoder interval counters, saturating
+MDERR_W = 16  # decode-error count, saturating
+MDERR_LAT = 4  # decode error edge t_e to sticky MDERR and count
 
 # ---------------------------------------------------------------- latencies (clk edges)
 CAP_LAT = 3  # sample edge s_k to capture edge c_k
@@ -73,7 +89,7 @@ FLAG_FIRST = 2
 # ---------------------------------------------------------------- APB
 APB_AW = 12
 APB_DW = 32
-ID_VALUE = 0x53444601  # "SDF", version 1
+ID_VALUE = 0x53444602  # "SDF", version 2 (release 1.1)
 # global registers (byte addresses)
 A_ID = 0x000
 A_GCTRL = 0x004
@@ -99,6 +115,16 @@ O_CMP = 0x10
 O_CMP_THR = 0x14
 O_SUP = 0x18
 O_DATA = 0x1C
+# second channel block: A_CH2_BASE + A_CH_STRIDE * c + offset
+A_CH2_BASE = 0x200
+A_CH2_END = 0x300
+O2_PEND = 0x00
+O2_EVF = 0x04
+O2_DF_NXT = 0x08
+O2_DF_OFS_NXT = 0x0C
+O2_CMP_NXT = 0x10
+O2_CMP_THR_NXT = 0x14
+O2_MDEC = 0x18
 # GCTRL
 F_MCLK_EN = 0
 F_MCLK_DIV_LSB = 8
@@ -116,6 +142,7 @@ F_ST_LOSS_LSB = 16
 F_ST_STUCK_LSB = 24
 # STATUS2, IRQ_EN2
 F_ST2_OVF_LSB = 0
+F_ST2_MDERR_LSB = 16  # STATUS2 and IRQ_EN2
 F_IE2_FIFO = 8
 # channel CTRL
 F_EN = 0
@@ -125,7 +152,9 @@ F_SYNC_EN = 3
 # channel CLK
 F_MODE = 0
 F_CKPOL = 1
+F_MAN = 2
 F_SDLY_LSB = 8
+F_MPER_LSB = 16
 # channel DF
 F_DF_ORD_LSB = 0
 F_DF_ORD_W = 3
@@ -147,6 +176,18 @@ F_STUCK_N_LSB = 16
 # channel DATA
 F_DATA_LSB = 0
 F_DATA_SAT = 16
+# channel PEND
+F_PEND_DF = 0
+F_PEND_CMP = 1
+# channel EVF
+F_EVF_HI_W_LSB = 0
+F_EVF_HI_T_LSB = 8
+F_EVF_HI_EN = 15
+F_EVF_LO_W_LSB = 16
+F_EVF_LO_T_LSB = 24
+F_EVF_LO_EN = 31
+# channel MDEC
+F_MDEC_CNT_LSB = 0
 # reset values
 R_GCTRL = 0x00000000
 R_CTRL = 0x00000000
@@ -156,17 +197,20 @@ R_DF_OFS = 0x00000000
 R_CMP = 0x00000F03  # sinc3, Rc = 16, no hysteresis
 R_CMP_THR = 0x7FFF8000  # THR_HI 32767, THR_LO -32768
 R_SUP = 0x00000000
+R_EVF = 0x00000000  # both flags bypassed, W = T = 1
+R_MDEC = 0x00000000
 # writable-bit masks (reserved bits read 0, ignore writes)
 M_GCTRL = 0x00003F01
 M_SYNC_CMD = 0x00000001
 M_FIFO_CTRL = 0x0000001F
-M_STATUS2 = 0x000000FF
-M_IRQ_EN2 = 0x000001FF
+M_STATUS2 = 0x00FF00FF
+M_IRQ_EN2 = 0x00FF01FF
 M_CTRL = 0x0000000F
-M_CLK = 0x00007F03
+M_CLK = 0x00FF7F07
 M_DF = 0x001FFF07
 M_CMP = 0xFFFF1F03
 M_SUP = 0x00FFFFFF
+M_EVF = 0x9F1F9F1F
 
 
 def ch_addr(channel, offset):
@@ -174,8 +218,14 @@ def ch_addr(channel, offset):
     return A_CH_BASE + A_CH_STRIDE * channel + offset
 
 
+def ch2_addr(channel, offset):
+    """Byte address of a register of the second channel block."""
+    return A_CH2_BASE + A_CH_STRIDE * channel + offset
+
+
 # Register table: name -> (address or channel offset, access, reset, writable mask).
-# Access: RW, RO, W1C, W (write-only command, reads 0); RWL = RW, locked while CTRL.EN = 1.
+# Access: RW, RO, W1C, W (write-only command, reads 0); RWL = RW, locked while CTRL.EN = 1;
+# RWS = live fields staged while the filter runs, structural fields locked while CTRL.EN = 1.
 GLOBAL_REGS = {
     "ID": (A_ID, "RO", ID_VALUE, 0),
     "GCTRL": (A_GCTRL, "RW", R_GCTRL, M_GCTRL),
@@ -192,10 +242,19 @@ GLOBAL_REGS = {
 CHANNEL_REGS = {
     "CTRL": (O_CTRL, "RW", R_CTRL, M_CTRL),
     "CLK": (O_CLK, "RWL", R_CLK, M_CLK),
-    "DF": (O_DF, "RWL", R_DF, M_DF),
-    "DF_OFS": (O_DF_OFS, "RWL", R_DF_OFS, 0xFFFFFFFF),
-    "CMP": (O_CMP, "RWL", R_CMP, M_CMP),
-    "CMP_THR": (O_CMP_THR, "RWL", R_CMP_THR, 0xFFFFFFFF),
+    "DF": (O_DF, "RWS", R_DF, M_DF),
+    "DF_OFS": (O_DF_OFS, "RWS", R_DF_OFS, 0xFFFFFFFF),
+    "CMP": (O_CMP, "RWS", R_CMP, M_CMP),
+    "CMP_THR": (O_CMP_THR, "RWS", R_CMP_THR, 0xFFFFFFFF),
     "SUP": (O_SUP, "RWL", R_SUP, M_SUP),
     "DATA": (O_DATA, "RO", 0, 0),
+}
+CHANNEL2_REGS = {
+    "PEND": (O2_PEND, "RO", 0, 0),
+    "EVF": (O2_EVF, "RWL", R_EVF, M_EVF),
+    "DF_NXT": (O2_DF_NXT, "RO", R_DF, 0),
+    "DF_OFS_NXT": (O2_DF_OFS_NXT, "RO", R_DF_OFS, 0),
+    "CMP_NXT": (O2_CMP_NXT, "RO", R_CMP, 0),
+    "CMP_THR_NXT": (O2_CMP_THR_NXT, "RO", R_CMP_THR, 0),
+    "MDEC": (O2_MDEC, "RW", R_MDEC, 0),
 }

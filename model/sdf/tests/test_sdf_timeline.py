@@ -40,8 +40,8 @@ def df_setup(ch, order, ratio, shift=0, offset=0):
 
 def test_start_bit0_and_first_sample():
     """EN and DF_EN written at w = 100: bit 0 is the first capture with c > w (the capture
-    itself starts at w + 1); the sample's FIFO write is at a + 8 with a the first slot of the
-    channel at or after c + 5."""
+    itself starts at w + 1); the comb serves it at the first slot of the channel at or after
+    c + 5, and the FIFO takes it at c + 20 whatever the slot (5.4)."""
     bits = [1, 0, 1, 1, 0, 0, 1, 0] * 10
     caps = captures_every(4, 98, 60, bits)  # capture edges 98, 102, ...
     writes = df_setup(CH, 1, 4) + [ctrl_write(100, CH, 0b0011)]
@@ -55,7 +55,7 @@ def test_start_bit0_and_first_sample():
         assert first["data"] == expect
         assert first["ack"] >= 114 + d.INTEG_LAT and first["ack"] <= 114 + 12
         assert (first["ack"] + phase) % 8 == CH
-        assert first["W"] == first["ack"] + 8
+        assert first["W"] == first["c_last"] + d.DF_LAT == 134
         assert all(not s["first"] for s in out[1:])
 
 
@@ -143,7 +143,7 @@ def test_comparator_latency_and_supervision():
     caps = caps[:50] + caps[52:]  # two missing captures: a gap of 12 edges
     seg = segment({CH: caps}, writes + [ctrl_write(500, CH, 0)])
     hi, lo, trips = seg.comparator_flags(CH)
-    kinds = [(k, e - c) for k, e, c, _ in trips]
+    kinds = [(k, e - c) for k, e, c, _v, _vote in trips]
     assert all(lat == d.CMP_LAT for _, lat in kinds)
     assert lo[0] == (101 + 3 * 4 + 7, True)  # first output: bits 0..3 all -1
     assert hi[-1] == (501, False) and lo[-1][1] is False
@@ -174,7 +174,8 @@ def test_status_w1c_and_irq():
 
 
 def test_scoreboard_on_a_record(tmp_path):
-    """The parser, the fit of slot phase and presentation delay, and a mismatch found."""
+    """The parser, the fit of the slot phase, the fixed latency of every FIFO write, and a
+    mismatch found."""
     caps = captures_every(4, 102, 40, [1, 0, 1, 1])
     lines = ["H test unit", "X 0 0", "X 5 1"]
     for w, addr, wdata, strb, err, new in df_setup(CH, 1, 4) + [ctrl_write(100, CH, 0b0011)]:
@@ -185,7 +186,8 @@ def test_scoreboard_on_a_record(tmp_path):
     outs = seg.data_outputs(CH, 3)
     for s in outs:
         flags = int(s["sat"]) | int(s["first"]) << 2
-        lines.append("P %d %d %04x %d" % (s["W"] + 1, CH, s["data"] & 0xFFFF, flags))
+        lines.append("Q %d %d" % (s["W"], CH))
+        lines.append("P %d %d %04x %d" % (s["W"], CH, s["data"] & 0xFFFF, flags))
         lines.append("T %d" % (s["W"] + 2))
     lines.append("E 400")
     path = tmp_path / "run.rec"
@@ -193,10 +195,17 @@ def test_scoreboard_on_a_record(tmp_path):
     rec = sdf_check.Record(str(path))
     checker = sdf_check.Checker(rec)
     checker.run()
-    # only a + d shows at the pins without drops or FIFO reads: slot phase 3 with delay 1 and
-    # phase 2 with delay 0 present alike; the fit takes the smaller delay
-    assert not checker.errors and checker.fits == [(2, 0)]
+    # without stops every slot phase presents alike: the fit takes the first
+    assert not checker.errors and checker.fits == [(0, 0)]
     assert checker.stats["samples"] == len(outs) == 10
+    assert checker.stats["lat_fix_min"] == checker.stats["lat_fix_max"] == d.DF_LAT
+    # a FIFO write one edge late is found
+    first_q = next(i for i, x in enumerate(lines) if x.startswith("Q"))
+    late = [("Q %d %d" % (int(x.split()[1]) + 1, CH)) if i == first_q else x for i, x in enumerate(lines)]
+    path.write_text("\n".join(late) + "\n")
+    checker = sdf_check.Checker(sdf_check.Record(str(path)))
+    checker.run()
+    assert any("FIFO write" in e for e in checker.errors)
     # one sample's data changed: found
     bad = [line if not line.startswith("P") else line for line in lines]
     index = next(i for i, line in enumerate(bad) if line.startswith("P"))
@@ -226,3 +235,139 @@ def test_mclk_out():
     falls = [e for e, v in seg.mclk() if not v]
     assert rises == [11, 15, 19, 23, 33, 51, 55, 59, 63, 67]
     assert falls == [13, 17, 21, 28, 38, 53, 57, 61, 65, 69]
+
+
+def test_offset_set_staged_at_boundary():
+    """DF_OFS and DF.SHIFT written while the filter runs are used from the first output whose
+    boundary b_m = c_k + 2 comes after the write; a write ending at a boundary waits for the
+    next; PEND is set from the write to the commit; a stop commits at w + 1 (5.5)."""
+    caps = captures_every(4, 102, 200, [1, 1, 1, 0])
+    base = df_setup(CH, 1, 4) + [ctrl_write(100, CH, 0b0011)]
+    # output m's last bit k = 4m + 3 is captured at 102 + 4 (4m + 3), boundary 2 later
+    bound = [102 + 4 * (4 * m + 3) + 2 for m in range(40)]
+    w1 = bound[3] - 1  # before boundary 3: output 3 uses it
+    w2 = bound[6]  # at boundary 6: output 7 uses it
+    writes = base + [reg_write(w1, d.ch_addr(CH, d.O_DF_OFS), 100), reg_write(w2, d.ch_addr(CH, d.O_DF), (2 << 16) | (3 << 8) | 1)]
+    seg = segment({CH: caps}, writes + [ctrl_write(bound[12] + 5, CH, 0)])
+    out = seg.data_outputs(CH, 0)
+    raw = 2  # +1 +1 +1 -1
+    assert [s["data"] for s in out[:3]] == [raw] * 3
+    assert [s["data"] for s in out[3:7]] == [raw - 100] * 4
+    assert [s["data"] for s in out[7:12]] == [(raw - 100) >> 2] * 5
+    in_force, pend = seg.df_sets(CH)
+    assert not pend.value_after(w1 - 1) and pend.value_after(w1) and not pend.value_after(bound[3])
+    assert pend.value_after(w2) and not pend.value_after(bound[7])
+    # a write after the last boundary: committed at the stop edge + 1
+    stop = bound[12] + 5
+    seg = segment({CH: caps}, writes + [reg_write(bound[12] + 1, d.ch_addr(CH, d.O_DF_OFS), 7), ctrl_write(stop, CH, 0)])
+    in_force, pend = seg.df_sets(CH)
+    assert pend.value_after(stop) and not pend.value_after(stop + 1)
+    assert in_force.value_after(stop)[1] == 100 and in_force.value_after(stop + 1)[1] == 7
+    # written while stopped: in force at once, nothing pending
+    seg = segment({CH: caps}, writes + [ctrl_write(stop, CH, 0), reg_write(stop + 9, d.ch_addr(CH, d.O_DF_OFS), 9)])
+    in_force, pend = seg.df_sets(CH)
+    assert in_force.value_after(stop + 9)[1] == 9 and not pend.value_after(stop + 9)
+
+
+def test_threshold_set_staged_at_compare_edge():
+    """CMP_THR written while the comparator runs is used from the output after the first
+    compare edge x_m > w; outputs never mix sets (6.5)."""
+    bits = [1] * 400
+    caps = captures_every(4, 101, 400, bits)
+    writes = [
+        reg_write(20, d.ch_addr(CH, d.O_CMP), (0 << 16) | (3 << 8) | 1),  # Nc 1, Rc 4
+        reg_write(22, d.ch_addr(CH, d.O_CMP_THR), (5 << 16) | 0x8000),  # HI 5: never
+        ctrl_write(100, CH, 0b0101),
+    ]
+    x = [101 + 4 * (4 * m + 3) + 7 for m in range(90)]  # capture of bit k at 101 + 4k
+    w = x[10] - 3
+    seg = segment({CH: caps}, writes + [reg_write(w, d.ch_addr(CH, d.O_CMP_THR), (4 << 16) | 0x8000)], end=3000)
+    hi, _lo, trips = seg.comparator_flags(CH)
+    # committed at x[10]; output 11 is the first to use THR_HI 4: v = 4 sets HI at x[11]
+    assert hi[0] == (x[11], True) and trips[0][1] == x[11]
+    in_force, pend = seg.cmp_sets(CH)
+    assert pend.value_after(w) and not pend.value_after(x[10])
+    assert in_force.value_after(x[10] - 1)[1] >> 16 == 5 and in_force.value_after(x[10])[1] >> 16 == 4
+
+
+def test_event_filter_latency_and_vote():
+    """With the vote on, the live flag moves one edge after the compare edge (6.3, 6.4) and
+    only after T of the last W decisions."""
+    bits = ([0] * 8 + [1] * 4) * 30  # Rc 4: outputs -4, -4, +4 repeating
+    caps = captures_every(4, 101, len(bits), bits)
+    evf_word = (1 << d.F_EVF_HI_EN) | (2 << d.F_EVF_HI_W_LSB) | (1 << d.F_EVF_HI_T_LSB)  # W 3, T 2
+    writes = [
+        reg_write(20, d.ch_addr(CH, d.O_CMP), (0 << 16) | (3 << 8) | 1),
+        reg_write(22, d.ch_addr(CH, d.O_CMP_THR), (4 << 16) | 0xFFFC),
+        reg_write(24, d.ch2_addr(CH, d.O2_EVF), evf_word),
+        ctrl_write(100, CH, 0b0101),
+    ]
+    seg = segment({CH: caps}, writes, end=6000)
+    hi, lo, trips = seg.comparator_flags(CH)
+    # HI: one over in any three decisions: never; LO in bypass: sets at the first output
+    assert hi == [] and lo[0] == (101 + 12 + 7, True)
+    evf_word |= 0 << d.F_EVF_HI_T_LSB  # T 1 of W 3: every over sets, then two unders clear
+    writes[2] = reg_write(24, d.ch2_addr(CH, d.O2_EVF), (1 << d.F_EVF_HI_EN) | (2 << d.F_EVF_HI_W_LSB))
+    seg = segment({CH: caps}, writes, end=6000)
+    hi, _lo, trips = seg.comparator_flags(CH)
+    first_over = 101 + 4 * 11  # last bit of output 2
+    assert hi[0] == (first_over + d.CMP_LAT + d.EVF_LAT, True)
+    assert [t[4] for t in trips if t[0] == "HI"][0] == 1
+
+
+def test_manchester_in_timeline():
+    """A Manchester channel's first-flop transitions are decoded per EN interval (4.3): bits
+    captured at s_k + 3, a missing mid-bit transition a decode error counted at t_e + 4 in
+    STATUS2.MDERR and MDEC, cleared by a write of MDEC."""
+    import numpy as np
+    import sdf_mod2 as mod2
+
+    period = 8
+    bits = np.array([1, 0, 1, 1, 0, 0, 0, 1] * 20, dtype=np.uint8)
+    levels = mod2.manchester(bits, skip=(90,))
+    # half-bit of 4 edges from edge 200
+    trans = []
+    prev = 0
+    for i, level in enumerate(levels):
+        if level != prev:
+            trans.append((200 + 4 * i, int(level)))
+            prev = level
+    clk_word = (1 << d.F_MAN) | (period << d.F_MPER_LSB)
+    writes = [reg_write(10, d.ch_addr(CH, d.O_CLK), clk_word), reg_write(12, d.ch_addr(CH, d.O_SUP), 1 << 16), ctrl_write(150, CH, 0b0001)]
+    writes.append(reg_write(1100, d.ch2_addr(CH, d.O2_MDEC), 0))
+    lines = [[] for _ in range(d.NCH)]
+    lines[CH] = trans
+    seg = tl.Segment(0, 2000, [[] for _ in range(d.NCH)], writes, [], [], lines)
+    caps = seg.captured(CH)
+    assert len(caps) >= 150
+    # the bits of the source at their mid-bit edges
+    for c, bit in caps:
+        index = (c - d.CAP_LAT - 200 - 4) // 8
+        assert bits[index] == bit
+    errors = seg.decode_errors(CH)
+    # the skipped transition, and the line going quiet at its end while EN is still 1
+    last_mid = max(c for c, _b in caps) - d.CAP_LAT
+    assert len(errors) == 2 and errors[1] == last_mid + (5 * period) // 4 + 1
+    t_err = errors[0]
+    count = seg.mdec_count(CH)
+    assert count.value_after(t_err + 3) == 0 and count.value_after(t_err + 4) == 1
+    assert count.value_after(1100) == 0
+    status, status2 = seg.status({k: [[] for _ in range(d.NCH)] for k in ("hi", "lo", "loss", "stuck")}, [])
+    assert status2.value_after(t_err + 4) == 1 << (d.F_ST2_MDERR_LSB + CH)
+
+
+def test_fifo_writes_at_one_edge():
+    """Samples offered at one edge enter in channel order; the i-th is kept while
+    level + i < 16 (8)."""
+    seg = segment({}, [])
+    samples = []
+    for k in range(14):
+        samples.append({"W": 100 + k, "ch": 0, "data": k, "sat": False, "first": False, "c_last": 0, "m": k, "ack": 0})
+    for ch in (5, 1, 3, 7):
+        samples.append({"W": 200, "ch": ch, "data": ch, "sat": False, "first": False, "c_last": 0, "m": 0, "ack": 0})
+    seg._outputs[0] = sorted(samples, key=lambda s: (s["W"], s["ch"]))
+    seg.pops = [200]  # the head leaves at the same edge: no room made
+    accepted, drops, level = seg.fifo(0, 0)
+    assert [s["ch"] for s in accepted[14:]] == [1, 3]
+    assert [s["ch"] for s in drops] == [5, 7]
+    assert level.value_after(200) == 15
