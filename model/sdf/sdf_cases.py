@@ -4,8 +4,10 @@ Usage: python3 model/sdf/sdf_cases.py CASE OUTDIR
 
 A recipe line is "length N" or "ch C KIND key value ..."; KIND is sine (second-order
 modulator driven by amplitude, freq in cycles per bit, phase, offset and uniform noise), steps
-(levels comma-separated, dwell bits, noise), const (value 0 or 1), alt (0101..) or random (iid
-bits). Writes OUTDIR/ch<C>.hex (bit k of the channel in bit k mod 32 of word k div 32, one
+(levels comma-separated, dwell bits, noise), const (value 0 or 1), alt (0101..), random (iid
+bits) or glitch (a base level with short spikes to a peak level, width bits every `every`
+bits, and now and then a long excursion to the peak, `long` bits every `long_every` bits: the
+noisy comparator input an event filter must reject, with real trips among it). Writes OUTDIR/ch<C>.hex (bit k of the channel in bit k mod 32 of word k div 32, one
 32-bit hex word a line) and OUTDIR/case.txt (length). Every generated file says so in its first
 line.
 """
@@ -71,6 +73,19 @@ def channel_bits(kind, params, length):
         return (np.arange(length) & 1).astype(np.uint8)
     if kind == "random":
         return rng.integers(0, 2, length).astype(np.uint8)
+    if kind == "glitch":
+        base, peak = num("base", -0.5), num("peak", 0.95)
+        width, every = int(params.get("width", 8)), int(params.get("every", 300))
+        long_len, long_every = int(params.get("long", 600)), int(params.get("long_every", 5000))
+        n = np.arange(length)
+        wave = np.full(length, base)
+        jitter = rng.integers(0, every // 2 + 1, length // every + 2)
+        for i, start in enumerate(range(0, length, every)):
+            first = start + int(jitter[i])
+            wave[first : first + width] = peak
+        wave[(n % long_every) >= long_every - long_len] = peak
+        wave += rng.uniform(-num("noise", 0.0), num("noise", 0.0), length)
+        return mod2.modulate(wave)
     raise SystemExit("sdf_cases: unknown kind %s" % kind)
 
 

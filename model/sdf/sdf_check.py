@@ -34,6 +34,7 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, HERE)
 
 import sdf_defs as d  # noqa: E402
+import sdf_model as model  # noqa: E402
 import sdf_timeline as tl  # noqa: E402
 
 KINDS = ("hi", "lo", "loss", "stuck")
@@ -163,7 +164,6 @@ class Checker:
             "man_kbps_min": 0,
             "man_errors": 0,
             "staged": 0,
-            "staged_used": 0,
             "pend_reads": 0,
             "meta_holds": 0,
         }

@@ -1,8 +1,10 @@
 // APB4 master and register model of the sdf_top bench (sigma-delta front end specification,
 // section 9). Every transfer's PSLVERR is checked against the access rules, PRDATA of the
-// settings registers against the model; status-like registers (FIFO_STAT, IRQ_SUM, STATUS,
-// STATUS2, LIVE, DATA) are recorded ("R s addr prdata err") for the scoreboard, as is every
-// write ("W w addr wdata strb err value"). PRDATA and PSLVERR must be 0 outside access phases.
+// settings registers and of the next sets against the model; registers whose value depends on
+// the design's timing (FIFO_STAT, IRQ_SUM, STATUS, STATUS2, LIVE, DATA, PEND, MDEC and the live
+// settings in force: DF, DF_OFS, CMP, CMP_THR) are recorded ("R s addr prdata err") for the
+// scoreboard, as is every write ("W w addr wdata strb err value", value: the next set's word
+// for a staged register). PRDATA and PSLVERR must be 0 outside access phases.
 `timescale 1ns / 1ps
 module sdf_tb_apb (
     input  logic        clk,
@@ -20,6 +22,7 @@ module sdf_tb_apb (
     input  logic        pready,
     input  logic        pslverr,
     output logic [ 7:0] cfg_mode,      // register model fields for the bit recorders
+    output logic [ 7:0] cfg_man,
     output logic [ 7:0] cfg_ckpol,
     output logic [55:0] cfg_sdly,
     output logic [ 5:0] cfg_mclk_div,
@@ -48,6 +51,13 @@ module sdf_tb_apb (
   localparam integer K_THR = 17;
   localparam integer K_SUP = 18;
   localparam integer K_DATA = 19;
+  localparam integer K_PEND = 20;
+  localparam integer K_EVF = 21;
+  localparam integer K_DFN = 22;
+  localparam integer K_OFSN = 23;
+  localparam integer K_CMPN = 24;
+  localparam integer K_THRN = 25;
+  localparam integer K_MDEC = 26;
 
   logic [31:0] gctrl_q;
   logic [31:0] fifo_ctrl_q;
@@ -60,6 +70,9 @@ module sdf_tb_apb (
   logic [31:0] cmp_q[0:7];
   logic [31:0] thr_q[0:7];
   logic [31:0] sup_q[0:7];
+  logic [31:0] evf_q[0:7];
+  logic live_writes;  // random traffic writes new live settings (thresholds, offsets)
+  integer live_count;  // of them, accepted while the filter ran
   logic [31:0] rng_q;
   integer checks;
   integer writes;
@@ -79,6 +92,7 @@ module sdf_tb_apb (
   generate
     for (gc = 0; gc < 8; gc = gc + 1) begin : g_cfg
       assign cfg_mode[gc] = clk_q[gc][SDF_F_MODE];
+      assign cfg_man[gc] = clk_q[gc][SDF_F_MAN];
       assign cfg_ckpol[gc] = clk_q[gc][SDF_F_CKPOL];
       assign cfg_sdly[7*gc+:7] = clk_q[gc][SDF_F_SDLY_LSB+:7];
       assign cfg_en[gc] = ctrl_q[gc][SDF_F_EN];
@@ -100,6 +114,7 @@ module sdf_tb_apb (
       cmp_q[ch]  = SDF_R_CMP;
       thr_q[ch]  = SDF_R_CMP_THR;
       sup_q[ch]  = SDF_R_SUP;
+      evf_q[ch]  = SDF_R_EVF;
     end
   endtask
 
@@ -122,6 +137,8 @@ module sdf_tb_apb (
     slverrs = 0;
     aborts = 0;
     abort_setup = 0;
+    live_writes = 1'b0;
+    live_count = 0;
     b2b = 1'b0;
     for (i = 0; i < 8; i = i + 1) err_kinds[i] = 0;
     reset_model();
@@ -142,7 +159,18 @@ module sdf_tb_apb (
     integer kind;
     kind = K_NONE;
     if (addr[1:0] == 2'b00) begin
-      if (addr >= SDF_A_CH_BASE && addr < SDF_A_CH_END) begin
+      if (addr >= SDF_A_CH2_BASE && addr < SDF_A_CH2_END) begin
+        case (addr[4:0])
+          SDF_O2_PEND:        kind = K_PEND;
+          SDF_O2_EVF:         kind = K_EVF;
+          SDF_O2_DF_NXT:      kind = K_DFN;
+          SDF_O2_DF_OFS_NXT:  kind = K_OFSN;
+          SDF_O2_CMP_NXT:     kind = K_CMPN;
+          SDF_O2_CMP_THR_NXT: kind = K_THRN;
+          SDF_O2_MDEC:        kind = K_MDEC;
+          default:            kind = K_NONE;
+        endcase
+      end else if (addr >= SDF_A_CH_BASE && addr < SDF_A_CH_END) begin
         case (addr[4:0])
           SDF_O_CTRL:    kind = K_CTRL;
           SDF_O_CLK:     kind = K_CLK;
@@ -176,15 +204,24 @@ module sdf_tb_apb (
 
   function automatic logic is_dynamic(input integer kind);
     is_dynamic = kind == K_FIFO_STAT || kind == K_IRQ_SUM || kind == K_STATUS ||
-        kind == K_STATUS2 || kind == K_LIVE || kind == K_DATA;
+        kind == K_STATUS2 || kind == K_LIVE || kind == K_DATA || kind == K_PEND ||
+        kind == K_MDEC || kind == K_DF || kind == K_OFS || kind == K_CMP || kind == K_THR;
   endfunction
 
+  function automatic logic is_read_only(input integer kind);
+    is_read_only = kind == K_ID || kind == K_FIFO_STAT || kind == K_IRQ_SUM || kind == K_LIVE ||
+        kind == K_DATA || kind == K_PEND || kind == K_DFN || kind == K_OFSN || kind == K_CMPN ||
+        kind == K_THRN;
+  endfunction
+
+  // Registers locked as a whole while the channel's EN is 1 (DF and CMP: their structural
+  // fields only).
   function automatic logic is_locked_kind(input integer kind);
-    is_locked_kind = kind == K_CLK || kind == K_DF || kind == K_OFS || kind == K_CMP ||
-        kind == K_THR || kind == K_SUP;
+    is_locked_kind = kind == K_CLK || kind == K_SUP || kind == K_EVF;
   endfunction
 
-  // Current value of a settings register (the model's view).
+  // Current value of a settings register (the model's view; the staged registers: the next
+  // set, what a write merges into and the second block reads).
   function automatic logic [31:0] model_value(input integer kind, input integer ch);
     case (kind)
       K_ID:        model_value = SDF_ID_VALUE;
@@ -200,6 +237,11 @@ module sdf_tb_apb (
       K_CMP:       model_value = cmp_q[ch];
       K_THR:       model_value = thr_q[ch];
       K_SUP:       model_value = sup_q[ch];
+      K_EVF:       model_value = evf_q[ch];
+      K_DFN:       model_value = df_q[ch];
+      K_OFSN:      model_value = ofs_q[ch];
+      K_CMPN:      model_value = cmp_q[ch];
+      K_THRN:      model_value = thr_q[ch];
       default:     model_value = 32'd0;
     endcase
   endfunction
@@ -217,26 +259,40 @@ module sdf_tb_apb (
       K_CMP:       writable_mask = SDF_M_CMP;
       K_THR:       writable_mask = 32'hFFFF_FFFF;
       K_SUP:       writable_mask = SDF_M_SUP;
+      K_EVF:       writable_mask = SDF_M_EVF;
       default:     writable_mask = 32'd0;
     endcase
   endfunction
 
   // PSLVERR cause of a write (0: none): 1 outside the map or misaligned, 2 read-only,
-  // 3 locked (channel running), 4 field out of range. Reads: 1 only.
+  // 3 locked (channel running: CLK, SUP, EVF, or a structural field of DF or CMP changed),
+  // 4 field out of range. Reads: 1 only.
   function automatic integer write_error(input logic [11:0] addr, input logic [31:0] merged);
     integer kind;
     integer ch;
+    logic   running;
     kind = kind_of(addr);
-    ch   = addr[7:5];
+    ch = addr[7:5];
+    running = ctrl_q[ch][SDF_F_EN];
     if (kind == K_NONE) write_error = 1;
-    else if (kind == K_ID || kind == K_FIFO_STAT || kind == K_IRQ_SUM || kind == K_LIVE ||
-             kind == K_DATA)
-      write_error = 2;
-    else if (is_locked_kind(kind) && ctrl_q[ch][SDF_F_EN]) write_error = 3;
+    else if (is_read_only(kind)) write_error = 2;
+    else if (is_locked_kind(kind) && running) write_error = 3;
+    else if (kind == K_DF && running &&
+             (merged[2:0] != df_q[ch][2:0] || merged[15:8] != df_q[ch][15:8]))
+      write_error = 3;
+    else if (kind == K_CMP && running &&
+             (merged[1:0] != cmp_q[ch][1:0] || merged[12:8] != cmp_q[ch][12:8]))
+      write_error = 3;
     else if (kind == K_DF && (merged[2:0] < SDF_DF_ORD_MIN || merged[2:0] > SDF_DF_ORD_MAX ||
                               merged[15:8] < SDF_DF_RATIO_MIN - 1))
       write_error = 4;
     else if (kind == K_CMP && merged[1:0] == 2'd0) write_error = 4;
+    else if (kind == K_CLK && merged[SDF_F_MAN] &&
+             (merged[SDF_F_MODE] || merged[SDF_F_MPER_LSB+:8] < SDF_MPER_MIN))
+      write_error = 4;
+    else if (kind == K_EVF && (merged[SDF_F_EVF_HI_T_LSB+:5] > merged[SDF_F_EVF_HI_W_LSB+:5] ||
+                               merged[SDF_F_EVF_LO_T_LSB+:5] > merged[SDF_F_EVF_LO_W_LSB+:5]))
+      write_error = 4;
     else write_error = 0;
   endfunction
 
@@ -253,6 +309,7 @@ module sdf_tb_apb (
       K_CMP:       cmp_q[ch] = value;
       K_THR:       thr_q[ch] = value;
       K_SUP:       sup_q[ch] = value;
+      K_EVF:       evf_q[ch] = value;
       default:     ;
     endcase
   endtask
@@ -375,6 +432,50 @@ module sdf_tb_apb (
     ch_addr = SDF_A_CH_BASE + SDF_A_CH_STRIDE * ch + offset;
   endfunction
 
+  function automatic logic [11:0] ch2_addr(input integer ch, input logic [4:0] offset);
+    ch2_addr = SDF_A_CH2_BASE + SDF_A_CH_STRIDE * ch + offset;
+  endfunction
+
+  // A new value of a live setting (5.5, 6.5): DF_OFS, DF.SHIFT, CMP_THR or CMP.HYST, random,
+  // with random strobes on DF_OFS and CMP_THR; staged when the filter runs.
+  task automatic live_write(input integer ch);
+    logic [31:0] data;
+    logic [31:0] rdata;
+    logic err;
+    integer hi;
+    integer lo;
+    case (rnd() % 4)
+      0: begin
+        data = (rnd() % 3 == 0) ? rnd() : (rnd() % 4096) - 2048;
+        xfer(1'b1, ch_addr(ch, SDF_O_DF_OFS), data, (rnd() % 4 == 0) ? rnd() : 4'hF, rdata, err);
+      end
+      1: begin
+        data = df_q[ch];
+        data[SDF_F_DF_SHIFT_LSB+:5] = data[SDF_F_DF_SHIFT_LSB+:5] + (rnd() % 5) - 2;
+        xfer(1'b1, ch_addr(ch, SDF_O_DF), data, 4'hF, rdata, err);
+      end
+      2: begin
+        hi = $signed(thr_q[ch][31:16]);
+        lo = $signed(thr_q[ch][15:0]);
+        hi = hi + (rnd() % 64) - 32;
+        lo = lo + (rnd() % 64) - 32;
+        if (rnd() % 8 == 0) hi = rnd() % 65536 - 32768;
+        if (hi > 32767) hi = 32767;
+        if (hi < -32768) hi = -32768;
+        if (lo > 32767) lo = 32767;
+        if (lo < -32768) lo = -32768;
+        data = {hi[15:0], lo[15:0]};
+        xfer(1'b1, ch_addr(ch, SDF_O_CMP_THR), data, (rnd() % 4 == 0) ? rnd() : 4'hF, rdata, err);
+      end
+      default: begin
+        data = cmp_q[ch];
+        data[SDF_F_HYST_LSB+:16] = rnd() % 64;
+        xfer(1'b1, ch_addr(ch, SDF_O_CMP), data, 4'hF, rdata, err);
+      end
+    endcase
+    if (!err && ctrl_q[ch][SDF_F_EN]) live_count = live_count + 1;
+  endtask
+
   // A random access that keeps the test's channel settings: reads of anything, illegal
   // accesses of every kind, writes of unchanged values with random strobes, W1C clears and
   // interrupt-enable changes when allowed (irq_writes).
@@ -389,8 +490,14 @@ module sdf_tb_apb (
     pick = rnd() % 100;
     ch   = rnd() % 8;
     b2b  = rnd() % 3 == 0;
-    if (pick < 30) begin  // read of a mapped register
-      addr = (rnd() % 2) ? (rnd() % 13) * 4 : ch_addr(ch, (rnd() % 8) * 4);
+    if (live_writes && pick < 12) begin  // a new live setting of a running or stopped channel
+      live_write(ch);
+    end else if (pick < 30) begin  // read of a mapped register
+      case (rnd() % 3)
+        0: addr = (rnd() % 13) * 4;
+        1: addr = ch_addr(ch, (rnd() % 8) * 4);
+        default: addr = ch2_addr(ch, (rnd() % 7) * 4);
+      endcase
       xfer(1'b0, addr, 32'd0, 4'h0, rdata, err);
     end else if (pick < 40) begin  // read anywhere, misaligned included
       xfer(1'b0, rnd(), 32'd0, 4'h0, rdata, err);
@@ -399,24 +506,40 @@ module sdf_tb_apb (
       if (kind_of(addr) != K_NONE) addr[1:0] = 2'b01 + (rnd() % 3);
       xfer(1'b1, addr, rnd(), rnd(), rdata, err);
     end else if (pick < 58) begin  // write to a read-only register
-      case (rnd() % 5)
+      case (rnd() % 7)
         0: addr = SDF_A_ID;
         1: addr = SDF_A_FIFO_STAT;
         2: addr = SDF_A_IRQ_SUM;
         3: addr = SDF_A_LIVE;
+        4: addr = ch2_addr(ch, SDF_O2_PEND);
+        5: addr = ch2_addr(ch, SDF_O2_DF_NXT + (rnd() % 4) * 4);
         default: addr = ch_addr(ch, SDF_O_DATA);
       endcase
       xfer(1'b1, addr, rnd(), rnd(), rdata, err);
     end else if (pick < 72) begin  // settings register: locked, bad field or unchanged value
-      kind = K_CLK + (rnd() % 6);
-      addr = ch_addr(ch, (kind - K_CTRL) * 4);
+      kind = K_CLK + (rnd() % 7);
+      addr = kind == K_DATA ? ch2_addr(ch, SDF_O2_EVF) : ch_addr(ch, (kind - K_CTRL) * 4);
+      if (kind == K_DATA) kind = K_EVF;
       data = model_value(kind, ch);
-      if (ctrl_q[ch][SDF_F_EN]) data = rnd();
+      if (ctrl_q[ch][SDF_F_EN] && (kind == K_DF || kind == K_CMP)) begin
+        // a structural field changed: locked (the live fields keep their values)
+        data[1:0] = data[1:0] + 2'd1 + 2'(rnd() % 2);
+        data[8]   = rnd() % 2;
+      end else if (ctrl_q[ch][SDF_F_EN] && (kind == K_OFS || kind == K_THR)) begin
+        data = data | (~writable_mask(kind) & rnd());  // accepted, unchanged
+      end else if (ctrl_q[ch][SDF_F_EN]) data = rnd();
       else if (kind == K_DF && rnd() % 2) data[2:0] = (rnd() % 2) ? 3'd0 : 3'd5 + (rnd() % 3);
       else if (kind == K_DF && rnd() % 2) data[15:8] = rnd() % 3;
       else if (kind == K_CMP && rnd() % 2) data[1:0] = 2'd0;
-      else data = data | (~writable_mask(kind) & rnd());  // reserved bits ignore writes
-      xfer(1'b1, addr, data, rnd(), rdata, err);
+      else if (kind == K_CLK && rnd() % 2) begin
+        data[SDF_F_MAN] = 1'b1;  // Manchester with external mode or a period under 8
+        if (rnd() % 2) data[SDF_F_MODE] = 1'b1;
+        else data[SDF_F_MPER_LSB+:8] = rnd() % 8;
+      end else if (kind == K_EVF && rnd() % 2) begin
+        data[SDF_F_EVF_HI_W_LSB+:5] = rnd() % 31;  // T > W
+        data[SDF_F_EVF_HI_T_LSB+:5] = data[SDF_F_EVF_HI_W_LSB+:5] + 1 + rnd() % (31 - data[4:0]);
+      end else data = data | (~writable_mask(kind) & rnd());  // reserved bits ignore writes
+      xfer(1'b1, addr, data, (kind == K_DF || kind == K_CMP) ? 4'hF : rnd(), rdata, err);
     end else if (pick < 80) begin  // dynamic registers
       case (rnd() % 6)
         0: addr = SDF_A_FIFO_STAT;
@@ -430,10 +553,11 @@ module sdf_tb_apb (
     end else if (pick < 88 && irq_writes) begin  // W1C
       addr = (rnd() % 2) ? SDF_A_STATUS : SDF_A_STATUS2;
       xfer(1'b1, addr, rnd() & rnd(), rnd(), rdata, err);
-    end else if (pick < 94 && irq_writes) begin  // interrupt enables, FIFO threshold
-      case (rnd() % 3)
+    end else if (pick < 94 && irq_writes) begin  // interrupt enables, FIFO threshold, MDEC
+      case (rnd() % 4)
         0: addr = SDF_A_IRQ_EN;
         1: addr = SDF_A_IRQ_EN2;
+        2: addr = ch2_addr(ch, SDF_O2_MDEC);
         default: addr = SDF_A_FIFO_CTRL;
       endcase
       xfer(1'b1, addr, rnd(), rnd(), rdata, err);

@@ -497,6 +497,303 @@ task automatic scen_apb_reset();
   drain();
 endtask
 
+// ---------------------------------------------------------------- release 1.1
+// Live settings (5.5, 6.5): every channel runs both filters; new offsets, shifts, thresholds and
+// hysteresis are written at random times (the model's boundary rule decides which output uses
+// which set), with read-back of the next sets and PEND after them; back-to-back writes that merge
+// into one pending set; a write followed at once by a stop (commit at the stop); writes to
+// stopped channels (both sets at once).
+task automatic scen_live_upd();
+  integer ch;
+  integer round;
+  integer i;
+  logic [31:0] rdata;
+  mclk_on(0);
+  src_internal(0, 4000, 1000);
+  src_internal(1, 8000, 2000);
+  src_internal(2, 12000, 2000);
+  src_internal(3, 20000, 4000);
+  src_external(4, 1'b0, 50000, 25000, 2000);
+  src_external(5, 1'b1, 62500, 25000, 3000);
+  src_external(6, 1'b0, 87500, 43750, 2000);
+  src_external(7, 1'b1, 100000, 50000, 4000);
+  ch_setup(0, clk_word(0, 0, 1), df_word(3, 16, 0), 0, cmp_word(3, 16, 410), thr_word(2250, -2460),
+           0);
+  ch_setup(1, clk_word(0, 0, 1), df_word(2, 32, 0), 100, cmp_word(2, 32, 50), thr_word(700, -700),
+           0);
+  ch_setup(2, clk_word(0, 0, 2), df_word(1, 4, 0), 0, cmp_word(1, 32, 4), thr_word(20, -20), 0);
+  ch_setup(3, clk_word(0, 0, 2), df_word(4, 8, 0), -5, cmp_word(2, 8, 8), thr_word(40, 0), 0);
+  ch_setup(4, clk_word(1, 0, 0), df_word(3, 64, 3), 0, cmp_word(3, 32, 650), thr_word(12124, 9500),
+           0);
+  ch_setup(5, clk_word(1, 1, 0), df_word(2, 5, 0), 0, cmp_word(3, 1, 0), thr_word(1, -1), 0);
+  ch_setup(6, clk_word(1, 0, 0), df_word(1, 200, 0), 0, cmp_word(2, 4, 2), thr_word(6, -6), 0);
+  ch_setup(7, clk_word(1, 1, 0), df_word(4, 16, 1), 0, cmp_word(3, 32, 1000), thr_word(20000, -20000
+           ), 0);
+  wr(SDF_A_IRQ_EN, 32'h0000_FFFF);
+  for (ch = 0; ch < 8; ch = ch + 1) ctrl(ch, C_ALL);
+  u_apb.live_writes = 1'b1;
+  traffic_pct = 30;
+  for (round = 0; round < arg_int("rounds", 10); round = round + 1) begin
+    run_for(1500);
+    // merged pending writes, read back at once (the next set) and PEND
+    ch = rnd() % 8;
+    u_apb.b2b = 1'b1;
+    wr(ch_addr(ch, SDF_O_DF_OFS), rnd() % 1000);
+    u_apb.b2b = 1'b1;
+    wr(ch_addr(ch, SDF_O_DF),
+       (u_apb.df_q[ch] & ~32'h001F_0000) | ((rnd() % 4) << SDF_F_DF_SHIFT_LSB));
+    u_apb.b2b = 1'b1;
+    rd(ch2_addr(ch, SDF_O2_PEND), rdata);
+    u_apb.b2b = 1'b1;
+    rd(ch2_addr(ch, SDF_O2_DF_OFS_NXT), rdata);
+    u_apb.b2b = 1'b1;
+    rd(ch_addr(ch, SDF_O_DF_OFS), rdata);
+    for (i = 0; i < 3; i = i + 1) begin
+      u_apb.b2b = 1'b1;
+      wr(ch_addr(ch, SDF_O_CMP_THR), {
+         u_apb.thr_q[ch][31:16] + 16'(rnd() % 9) - 16'd4, u_apb.thr_q[ch][15:0]});
+    end
+    u_apb.b2b = 1'b1;
+    rd(ch2_addr(ch, SDF_O2_PEND), rdata);
+    u_apb.b2b = 1'b1;
+    rd(ch_addr(ch, SDF_O_CMP_THR), rdata);
+    if (round % 3 == 2) begin
+      // staged, then stopped at once: in force at the stop edge + 1
+      u_apb.b2b = 1'b1;
+      wr(ch_addr(ch, SDF_O_CMP), (u_apb.cmp_q[ch] & 32'h0000_FFFF) | ((rnd() % 32) << 16));
+      u_apb.b2b = 1'b1;
+      ctrl(ch, 4'd0);
+      u_apb.b2b = 1'b1;
+      rd(ch2_addr(ch, SDF_O2_PEND), rdata);
+      u_apb.b2b = 1'b1;
+      rd(ch_addr(ch, SDF_O_CMP), rdata);
+      // stopped: both sets at once
+      wr(ch_addr(ch, SDF_O_DF_OFS), rnd() % 500);
+      rd(ch2_addr(ch, SDF_O2_PEND), rdata);
+      ctrl(ch, C_ALL);
+    end
+  end
+  u_apb.live_writes = 1'b0;
+  check(u_apb.live_count > 100, "too few live writes while running");
+  $display("tb_sdf_top: %0d live writes while the filters ran", u_apb.live_count);
+  drain();
+endtask
+
+// Event filters (6.3, 6.4): glitchy comparator streams (tests/cases/sdf_evf.txt) against votes
+// of every shape: bypass, W = T = 1, T of W with 2T <= W (setting wins) and T near W, W = 32
+// with T = 1 and T = 32; then clean steps (data held at -1, then +1, then -1) against
+// full-scale thresholds, so that every trip lands exactly at the bound of 6.4.
+task automatic scen_evf();
+  integer ch;
+  integer round;
+  integer full;
+  mclk_on(0);
+  for (ch = 0; ch < 4; ch = ch + 1) src_internal(ch, 3000 + 4000 * ch, 1000);
+  for (ch = 4; ch < 8; ch = ch + 1) src_external(ch, ch % 2, 50000 + 12500 * (ch % 3), 25000, 2000);
+  ch_setup(0, clk_word(0, 0, 1), SDF_R_DF, 0, cmp_word(2, 8, 4), thr_word(20, -60), 0);
+  ch_setup(1, clk_word(0, 0, 1), SDF_R_DF, 0, cmp_word(3, 4, 2), thr_word(30, -64), 0);
+  ch_setup(2, clk_word(0, 0, 2), SDF_R_DF, 0, cmp_word(1, 8, 0), thr_word(8, -4), 0);
+  ch_setup(3, clk_word(0, 0, 2), SDF_R_DF, 0, cmp_word(2, 16, 30), thr_word(150, -256), 0);
+  ch_setup(4, clk_word(1, 0, 0), SDF_R_DF, 0, cmp_word(1, 4, 0), thr_word(4, -4), 0);
+  ch_setup(5, clk_word(1, 1, 0), SDF_R_DF, 0, cmp_word(2, 4, 1), thr_word(16, -10), 0);
+  ch_setup(6, clk_word(1, 0, 0), SDF_R_DF, 0, cmp_word(3, 8, 0), thr_word(512, -512), 0);
+  ch_setup(7, clk_word(1, 1, 0), SDF_R_DF, 0, cmp_word(2, 32, 0), thr_word(1024, -1024), 0);
+  wr(ch2_addr(0, SDF_O2_EVF), evf_word(1, 5, 3, 1, 5, 3));
+  wr(ch2_addr(1, SDF_O2_EVF), evf_word(1, 1, 1, 0, 7, 2));
+  wr(ch2_addr(2, SDF_O2_EVF), evf_word(1, 8, 2, 1, 32, 32));
+  wr(ch2_addr(3, SDF_O2_EVF), evf_word(1, 32, 1, 1, 3, 3));
+  wr(ch2_addr(4, SDF_O2_EVF), evf_word(1, 9, 4, 0, 1, 1));
+  wr(ch2_addr(5, SDF_O2_EVF), evf_word(1, 16, 16, 1, 4, 2));
+  wr(ch2_addr(6, SDF_O2_EVF), evf_word(1, 4, 3, 1, 6, 5));
+  wr(ch2_addr(7, SDF_O2_EVF), evf_word(0, 1, 1, 1, 2, 2));
+  wr(SDF_A_IRQ_EN, 32'h0000_FFFF);
+  for (ch = 0; ch < 8; ch = ch + 1) ctrl(ch, C_ALL);
+  for (round = 0; round < 6; round = round + 1) begin
+    run_for(4000);
+    wr(SDF_A_STATUS, 32'hFFFF_FFFF);
+  end
+  // clean steps on every channel: full-scale thresholds, one vote shape per channel
+  for (ch = 0; ch < 8; ch = ch + 1) ctrl(ch, 4'd0);
+  for (ch = 0; ch < 8; ch = ch + 1) begin
+    full = 1;
+    repeat (1 + ch % 3) full = full * (ch < 4 ? 4 : 2 + ch);
+    wr(ch_addr(ch, SDF_O_CMP), cmp_word(1 + ch % 3, ch < 4 ? 4 : 2 + ch, 0));
+    wr(ch_addr(ch, SDF_O_CMP_THR), thr_word(full, -full));
+    wr(ch2_addr(ch, SDF_O2_EVF), evf_word(
+       ch != 0, 1 + 3 * ch, 1 + 2 * ch, ch != 1, 2 + 4 * ch, 2 + 3 * ch));
+  end
+  for (ch = 0; ch < 8; ch = ch + 1) ctrl(ch, C_ALL);
+  for (round = 0; round < 4; round = round + 1) begin
+    for (ch = 0; ch < 8; ch = ch + 1) begin
+      src_stuck_val[ch] = 1'b0;
+      src_stuck_en[ch]  = 1'b1;
+    end
+    run_for(1200);
+    for (ch = 0; ch < 8; ch = ch + 1) src_stuck_val[ch] = 1'b1;
+    run_for(1200);
+  end
+  for (ch = 0; ch < 8; ch = ch + 1) src_stuck_en[ch] = 1'b0;
+  run_for(500);
+  drain();
+endtask
+
+// Manchester mode (4.3): all eight channels at the highest bit rate, P = 8 (clk/8, 10 Mbit/s),
+// four in each coding convention, modulators at exactly 8 clk cycles a bit (two drifting by
+// 2 ps a bit), data filters of every order and comparators on; no decode error may occur. The
+// scoreboard's man_kbps_min is the decoded bit rate of the slowest channel.
+task automatic scen_man8();
+  integer ch;
+  mclk_on(0);
+  for (ch = 0; ch < 8; ch = ch + 1) begin
+    src_manchester(ch, ch == 3 ? 100002 : (ch == 6 ? 99998 : 100000), ch % 2 == 0);
+    ch_setup(ch, man_word(ch % 2, 8), df_word(1 + ch % 4, 4 + 4 * ch, 0), 0, cmp_word(2, 8, 2),
+             thr_word(30, -30), sup_word(40, 0));
+  end
+  wr(SDF_A_IRQ_EN2, 32'h00FF_0000);
+  wr(SDF_A_IRQ_EN, 32'h00FF_0000);
+  for (ch = 0; ch < 8; ch = ch + 1) ctrl(ch, C_ALL);
+  run_for(arg_int("cycles", 30000));
+  drain();
+endtask
+
+// Manchester decoding at its limits: bit periods P = 8 .. 255 with modulators inside the
+// tolerance of 4.3 (7.6 and 8.4 cycles at P = 8, +-15 % above), both conventions, mid-bit
+// transitions left out (decode errors: sticky MDERR, MDEC counts, sdf_irq), the line held
+// (missing clock), MDEC cleared by writes, stop and restart (the decoder relocks).
+task automatic scen_man_err();
+  integer ch;
+  integer round;
+  logic [31:0] rdata;
+  mclk_on(1);
+  src_manchester(0, 95000, 1'b1);
+  src_manchester(1, 105000, 1'b0);
+  src_manchester(2, 16 * 12500 * 115 / 100, 1'b1);
+  src_manchester(3, 33 * 12500 * 87 / 100, 1'b0);
+  src_manchester(4, 100 * 12500, 1'b1);
+  src_manchester(5, 255 * 12500, 1'b1);
+  src_manchester(6, 12 * 12500, 1'b0);
+  src_manchester(7, 9 * 12500, 1'b1);
+  ch_setup(0, man_word(0, 8), df_word(2, 8, 0), 0, cmp_word(1, 4, 0), thr_word(4, -4), sup_word(
+           30, 40));
+  ch_setup(1, man_word(1, 8), df_word(3, 4, 0), 0, SDF_R_CMP, THR_NEVER, sup_word(30, 0));
+  ch_setup(2, man_word(0, 16), df_word(1, 16, 0), 0, SDF_R_CMP, THR_NEVER, sup_word(60, 0));
+  ch_setup(3, man_word(1, 33), df_word(2, 4, 0), 0, SDF_R_CMP, THR_NEVER, sup_word(100, 0));
+  ch_setup(4, man_word(0, 100), df_word(1, 4, 0), 0, SDF_R_CMP, THR_NEVER, sup_word(300, 0));
+  ch_setup(5, man_word(0, 255), df_word(1, 4, 0), 0, SDF_R_CMP, THR_NEVER, sup_word(0, 0));
+  ch_setup(6, man_word(1, 12), df_word(4, 4, 0), 0, SDF_R_CMP, THR_NEVER, sup_word(50, 0));
+  ch_setup(7, man_word(0, 9), df_word(1, 8, 0), 0, SDF_R_CMP, THR_NEVER, sup_word(40, 20));
+  wr(SDF_A_IRQ_EN2, 32'h00FF_0000);
+  wr(SDF_A_IRQ_EN, 32'h00FF_0000);
+  for (ch = 0; ch < 8; ch = ch + 1) ctrl(ch, C_ALL);
+  for (round = 0; round < 8; round = round + 1) begin
+    run_for(2500);
+    ch = round % 8;
+    manch_error(ch);
+    manch_error((ch + 3) % 8);
+    run_for(800);
+    manch_error((ch + 5) % 8);
+    rd(ch2_addr(ch, SDF_O2_MDEC), rdata);
+    rd(SDF_A_STATUS2, rdata);
+    if (round % 2) begin
+      wr(ch2_addr(ch, SDF_O2_MDEC), 32'd0);
+      wr(SDF_A_STATUS2, 32'h00FF_0000);
+    end
+    if (round == 3) begin  // line held: missing clock, then the decoder relocks
+      src_clk_hold[1] = 1'b1;
+      src_clk_hold[6] = 1'b1;
+      run_for(400);
+      src_clk_hold[1] = 1'b0;
+      src_clk_hold[6] = 1'b0;
+    end
+    if (round == 5) begin  // stop and restart
+      ctrl(2, 4'd0);
+      ctrl(7, 4'd0);
+      run_for(50);
+      ctrl(2, C_ALL);
+      ctrl(7, C_DF);
+    end
+  end
+  for (ch = 0; ch < 8; ch = ch + 1) rd(ch2_addr(ch, SDF_O2_MDEC), rdata);
+  run_for(500);
+  drain();
+endtask
+
+// Clock settings changed with the channel stopped (4.5): SDLY, CKPOL, MODE, MAN and MPER
+// changed between short stops (the next enable back to back with the CLK write), a level
+// already active at the enable, MCLK_DIV changed while running.
+task automatic scen_clk_change();
+  integer ch;
+  integer round;
+  mclk_on(0);
+  for (ch = 0; ch < 8; ch = ch + 1) begin
+    if (ch < 4) src_internal(ch, 3000 + 3000 * ch, 1000);
+    else src_external(ch, ch % 2, 50000 + 12500 * (ch % 3), 25000, 2000);
+    ch_setup(ch, clk_word(ch >= 4, ch % 2 && ch >= 4, ch < 4 ? ch : 0), df_word(2, 8, 0), 0,
+             cmp_word(1, 4, 0), thr_word(2, -2), sup_word(50, 30));
+  end
+  for (ch = 0; ch < 8; ch = ch + 1) ctrl(ch, C_ALL);
+  for (round = 0; round < arg_int("rounds", 40); round = round + 1) begin
+    run_for(200 + rnd() % 400);
+    ch = rnd() % 8;
+    u_apb.b2b = 1'b1;
+    ctrl(ch, 4'd0);
+    if (ch < 4) begin
+      if (round % 7 == 3) begin  // to Manchester and back later
+        src_manchester(ch, 8 * CLK_PS + 2 * CLK_PS * (rnd() % 4), 1'b1);
+        u_apb.b2b = 1'b1;
+        wr(ch_addr(ch, SDF_O_CLK), man_word(0, 8 + 2 * (rnd() % 4)));
+      end else begin
+        src_internal(ch, 3000 + 3000 * ch, 1000);
+        u_apb.b2b = 1'b1;
+        wr(ch_addr(ch, SDF_O_CLK), clk_word(0, 0, rnd() % (2 * half_period())));
+      end
+    end else begin
+      src_external(ch, rnd() % 2, 50000 + 12500 * (rnd() % 3), 25000, 2000);
+      u_apb.b2b = 1'b1;
+      wr(ch_addr(ch, SDF_O_CLK), clk_word(1, src_fall[ch], 0));
+    end
+    u_apb.b2b = 1'b1;
+    ctrl(ch, C_ALL);
+    if (round % 10 == 9) mclk_on(rnd() % 3);
+  end
+  run_for(500);
+  drain();
+endtask
+
+// Reset release (3.1): flags, status and interrupt set, sdf_sync_in high across the reset and
+// its release; right after the release every register reads its reset value (LIVE, STATUS,
+// STATUS2, PEND, MDEC 0); a channel that waits for sync is enabled after the release and must
+// not start on the release's own sync event, only on the next pin edge.
+task automatic scen_reset_rel();
+  integer ch;
+  integer round;
+  mclk_on(0);
+  for (round = 0; round < 3; round = round + 1) begin
+    for (ch = 0; ch < 8; ch = ch + 1) src_internal(ch, 2000 + 2000 * ch, 1000);
+    for (ch = 0; ch < 8; ch = ch + 1)
+    ch_setup(ch, clk_word(0, 0, ch % 4), df_word(2, 8, 0), 0, cmp_word(1, 4, 0), thr_word(2, -2),
+             sup_word(20, 3));
+    wr(SDF_A_IRQ_EN, 32'hFFFF_FFFF);
+    for (ch = 0; ch < 8; ch = ch + 1) ctrl(ch, C_ALL);
+    run_for(1500);
+    sdf_sync_in = 1'b1;
+    u_apb.b2b   = 1'b1;
+    do_reset(2 + round);
+    readback_map();
+    mclk_on(0);
+    for (ch = 0; ch < 8; ch = ch + 1)
+    ch_setup(ch, clk_word(0, 0, ch % 4), df_word(2, 8, 0), 0, SDF_R_CMP, THR_NEVER, 0);
+    for (ch = 0; ch < 8; ch = ch + 1) ctrl(ch, C_SYNC);
+    run_for(600);  // waiting: no samples
+    sdf_sync_in = 1'b0;
+    run_for(50);
+    sync_pulse(3);
+    run_for(1000);
+    for (ch = 0; ch < 8; ch = ch + 1) ctrl(ch, 4'd0);
+  end
+  drain();
+endtask
+
 // ---------------------------------------------------------------- random
 // Channel settings drawn at random: clock mode, rate, polarity, SDLY (sometimes >= 2H), order,
 // ratio, shift, offset, comparator, supervision.
@@ -518,6 +815,11 @@ task automatic random_channel(input integer ch);
   logic ckpol;
   integer sdly;
   logic [31:0] ofs;
+  logic man;
+  integer mper;
+  integer w_hi;
+  integer w_lo;
+  logic [31:0] clk_w;
   half  = half_period();
   ext   = rnd() % 2;
   ckpol = rnd() % 2;
@@ -532,6 +834,16 @@ task automatic random_channel(input integer ch);
     src_internal(ch, iso, 1000 + rnd() % 3000);
     sdly  = (rnd() % 10 == 0) ? 2 * half + rnd() % 4 : rnd() % (2 * half);
     ckpol = 1'b0;
+  end
+  clk_w = clk_word(ext, ckpol, sdly);
+  // one channel in five Manchester-coded (4.3): P 8..40, the modulator within the tolerance
+  man   = (rnd() % 5 == 0);
+  if (man) begin
+    mper = 8 + rnd() % 33;
+    period = mper * CLK_PS + ((mper < 16) ? (rnd() % 12501) - 6250 : (int'(rnd() % 11) - 5) * mper *
+                              CLK_PS / 100);
+    src_manchester(ch, period & ~32'd1, !ckpol);
+    clk_w = man_word(ckpol, mper);
   end
   order = 1 + rnd() % 4;
   case (rnd() % 6)
@@ -556,9 +868,16 @@ task automatic random_channel(input integer ch);
   thr_lo = -full * (rnd() % 200) / 200;
   if (thr_hi > 32767) thr_hi = 32767;
   if (thr_lo < -32768) thr_lo = -32768;
-  ch_setup(ch, clk_word(ext, ckpol, sdly), df_word(order, ratio, shift), ofs, cmp_word(
+  ch_setup(ch, clk_w, df_word(order, ratio, shift), ofs, cmp_word(
            cmp_ord, cmp_ratio, full * (rnd() % 20) / 100), thr_word(thr_hi, thr_lo), sup_word(
-           (rnd() % 3 == 0) ? 0 : 8 + rnd() % 120, (rnd() % 3 == 0) ? 0 : 2 + rnd() % 60));
+           (rnd() % 3 == 0) ? 0 : 8 + rnd() % 120 + (man ? 2 * mper : 0),
+           (rnd() % 3 == 0) ? 0 : 2 + rnd() % 60
+           ));
+  // event filters: bypass or a random vote
+  w_hi = 1 + rnd() % 32;
+  w_lo = 1 + rnd() % 32;
+  wr(ch2_addr(ch, SDF_O2_EVF), evf_word(
+     rnd() % 2, w_hi, 1 + rnd() % w_hi, rnd() % 2, w_lo, 1 + rnd() % w_lo));
 endtask
 
 function automatic logic [3:0] random_ctrl();
@@ -583,6 +902,7 @@ task automatic scen_random();
   integer event_kind;
   integer resets_left;
   resets_left = arg_int("resets", 1);
+  u_apb.live_writes = 1'b1;
   for (epoch = 0; epoch < arg_int("epochs", 4); epoch = epoch + 1) begin
     for (ch = 0; ch < 8; ch = ch + 1) if (u_apb.ctrl_q[ch] != 0) ctrl(ch, 4'd0);
     mclk_on(rnd() % 4);
@@ -607,6 +927,7 @@ task automatic scen_random();
           run_for(20 + rnd() % 300);
           src_clk_hold[ch] = 1'b0;
         end
+        10: if (src_manch[ch]) manch_error(ch);
         4: begin  // channel restarted with new settings
           ctrl(ch, 4'd0);
           if (rnd() % 2) random_channel(ch);
@@ -651,6 +972,12 @@ task automatic run_scenario();
   else if (scen_name == "apb_illegal") scen_apb_illegal();
   else if (scen_name == "reset_mid") scen_reset_mid();
   else if (scen_name == "apb_reset") scen_apb_reset();
+  else if (scen_name == "live_upd") scen_live_upd();
+  else if (scen_name == "evf") scen_evf();
+  else if (scen_name == "man8") scen_man8();
+  else if (scen_name == "man_err") scen_man_err();
+  else if (scen_name == "clk_change") scen_clk_change();
+  else if (scen_name == "reset_rel") scen_reset_rel();
   else if (scen_name.len() >= 4 && scen_name.substr(0, 3) == "rand") scen_random();
   else $fatal(1, "tb_sdf_top: unknown scenario %s", scen_name);
 endtask

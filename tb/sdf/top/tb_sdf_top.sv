@@ -1,7 +1,9 @@
 // Top-level bench of sdf_top: eight replaying modulators in internal or external clock mode,
 // an APB4 master with its register model, a stream sink with back-pressure, sync, clock-loss,
 // stuck-data and reset injection; a line record (+record=FILE) for model/sdf/sdf_check.py.
-// +test=NAME names the run, +scen=NAME (default: the test's name) selects the scenario.
+// +test=NAME names the run, +scen=NAME (default: the test's name) selects the scenario;
+// +sdf_meta switches on the synchronizer's metastability model (4.4), and the recorders then
+// read the first synchronizer flop instead of the bench's copy of the pins.
 `timescale 1ns / 1ps
 module tb_sdf_top;
   `include "sdf_defs.vh"
@@ -77,6 +79,7 @@ module tb_sdf_top;
   // ------------------------------------------------------------ environment
   logic [31:0] rec_fd;
   logic [7:0] cfg_mode;
+  logic [7:0] cfg_man;
   logic [7:0] cfg_ckpol;
   logic [55:0] cfg_sdly;
   logic [5:0] cfg_mclk_div;
@@ -117,11 +120,63 @@ module tb_sdf_top;
       .pready      (pready),
       .pslverr     (pslverr),
       .cfg_mode    (cfg_mode),
+      .cfg_man     (cfg_man),
       .cfg_ckpol   (cfg_ckpol),
       .cfg_sdly    (cfg_sdly),
       .cfg_mclk_div(cfg_mclk_div),
       .cfg_en      (cfg_en)
   );
+
+  // ------------------------------------------------------------ first synchronizer flop
+  // The bench's copy of the pins as the first flop takes them at each edge, and the design's
+  // first flop; the recorders read one of them at the next edge (the value taken at the
+  // previous one). With the model off the two must agree; with it on the design's first flop
+  // may lag the pins by one edge, never more (4.4).
+  logic meta_on;
+  logic [16:0] pins_ff_q;
+  logic [16:0] pins_ff_prev_q;
+  logic [16:0] ff_pins;
+  integer meta_holds;
+  integer meta_checks;
+  integer ff_settle;
+  initial begin
+    meta_on = $test$plusargs("sdf_meta");
+    pins_ff_q = 17'd0;
+    pins_ff_prev_q = 17'd0;
+    meta_holds = 0;
+    meta_checks = 0;
+    ff_settle = 0;
+  end
+  always @(posedge clk) begin
+    pins_ff_q <= {sdf_sync_in, sdf_mclk_in, sdf_mdat};
+    pins_ff_prev_q <= pins_ff_q;
+  end
+  assign ff_pins = meta_on ? u_dut.u_sync.sync_meta_q : pins_ff_q;
+
+  always @(posedge clk) begin : meta_check
+    integer bit_i;
+    logic [16:0] ff_design;
+    ff_design = u_dut.u_sync.sync_meta_q;
+    if (!(armed && rst_n)) ff_settle = 0;
+    else if (ff_settle < 4) ff_settle = ff_settle + 1;
+    else begin
+      for (bit_i = 0; bit_i < 17; bit_i = bit_i + 1) begin
+        if (ff_design[bit_i] !== pins_ff_q[bit_i]) begin
+          if (!meta_on || ff_design[bit_i] !== pins_ff_prev_q[bit_i])
+            $fatal(
+                1,
+                "tb_sdf_top: first synchronizer flop bit %0d is %b, the pin was %b, %b",
+                bit_i,
+                ff_design[bit_i],
+                pins_ff_q[bit_i],
+                pins_ff_prev_q[bit_i]
+            );
+          meta_holds = meta_holds + 1;
+        end
+      end
+      meta_checks = meta_checks + 1;
+    end
+  end
 
   genvar gc;
   generate
@@ -155,10 +210,11 @@ module tb_sdf_top;
           .armed   (armed && rst_n),
           .tb_edge (tb_edge),
           .rec_fd  (rec_fd),
-          .mdat    (sdf_mdat[gc]),
-          .mclk_in (sdf_mclk_in[gc]),
+          .ff_mdat (ff_pins[gc]),
+          .ff_mclk (ff_pins[8+gc]),
           .mclk_out(sdf_mclk_out),
           .ext_mode(cfg_mode[gc]),
+          .man_mode(cfg_man[gc]),
           .ckpol   (cfg_ckpol[gc]),
           .sdly    (cfg_sdly[7*gc+:7]),
           .mclk_div(cfg_mclk_div)
@@ -251,8 +307,8 @@ module tb_sdf_top;
   always @(negedge clk) begin : monitors
     integer ch;
     logic [7:0] probe[0:3];
-    probe[0] = u_dut.cmp_hi_q;
-    probe[1] = u_dut.cmp_lo_q;
+    probe[0] = u_dut.evf_hi;  // live flags after the event filters (6.3)
+    probe[1] = u_dut.evf_lo;
     probe[2] = u_dut.sup_loss_q;
     probe[3] = u_dut.sup_stuck_q;
     if (armed && rst_n) begin
@@ -277,6 +333,9 @@ module tb_sdf_top;
         if (probe[3][ch] !== live_q[3][ch])
           $fdisplay(rec_fd, "F %0d %0d stuck %0d", tb_edge, ch, probe[3][ch]);
         if (u_dut.fifo_drop_q[ch] === 1'b1) $fdisplay(rec_fd, "D %0d %0d", tb_edge, ch);
+        // the FIFO takes a comb sample at the next edge; decode-error events
+        if (u_dut.comb_valid_q[ch] === 1'b1) $fdisplay(rec_fd, "Q %0d %0d", tb_edge + 1, ch);
+        if (u_dut.sup_mderr_q[ch] === 1'b1) $fdisplay(rec_fd, "U %0d %0d", tb_edge, ch);
       end
       for (ch = 0; ch < 4; ch = ch + 1) live_q[ch] = probe[ch];
     end else begin
@@ -286,10 +345,10 @@ module tb_sdf_top;
     end
   end
 
-  // sync pin as the first synchronizer flop samples it
+  // sync pin as the first synchronizer flop took it at the previous edge
   always @(posedge clk) begin
-    if (armed && rst_n && sdf_sync_in && !sync_pin_q) $fdisplay(rec_fd, "G %0d", tb_edge + 1);
-    sync_pin_q = armed && rst_n ? sdf_sync_in : 1'b0;
+    if (armed && rst_n && ff_pins[16] && !sync_pin_q) $fdisplay(rec_fd, "G %0d", tb_edge);
+    sync_pin_q = armed && rst_n ? ff_pins[16] : 1'b0;
   end
 
   // ------------------------------------------------------------ reset
@@ -419,10 +478,11 @@ module tb_sdf_top;
   endtask
 
   // Modulator of channel ch sending Manchester code on sdf_mdat alone: bit period in ps (at
-  // least 8 clk cycles), a 1 sent low then high when one_rise.
+  // least 7 clk cycles, the fastest modulator 4.3 allows at P = 8), a 1 sent low then high when
+  // one_rise.
   task automatic src_manchester(input integer ch, input integer bit_ps, input logic one_rise);
-    if (bit_ps < 8 * CLK_PS)
-      $fatal(1, "tb_sdf_top: channel %0d Manchester bit rate over clk/8", ch);
+    if (bit_ps < 7 * CLK_PS)
+      $fatal(1, "tb_sdf_top: channel %0d Manchester bit period under 7 clk cycles", ch);
     src_ext[ch] = 1'b0;
     src_manch[ch] = 1'b1;
     src_manch_bit_ps[ch] = bit_ps;
@@ -452,6 +512,24 @@ module tb_sdf_top;
 
   function automatic logic [31:0] clk_word(input logic ext, input logic ckpol, input integer sdly);
     clk_word = (sdly << SDF_F_SDLY_LSB) | (ckpol << SDF_F_CKPOL) | ext;
+  endfunction
+
+  // Manchester mode (4.3): coding convention and nominal bit period P.
+  function automatic logic [31:0] man_word(input logic ckpol, input integer period);
+    man_word = (period << SDF_F_MPER_LSB) | (1 << SDF_F_MAN) | (ckpol << SDF_F_CKPOL);
+  endfunction
+
+  function automatic logic [11:0] ch2_addr(input integer ch, input logic [4:0] offset);
+    ch2_addr = SDF_A_CH2_BASE + SDF_A_CH_STRIDE * ch + offset;
+  endfunction
+
+  // EVF (6.3): per flag vote enable, window W and threshold T (1..32, T <= W).
+  function automatic logic [31:0] evf_word(input logic hi_en, input integer hi_w,
+                                           input integer hi_t, input logic lo_en,
+                                           input integer lo_w, input integer lo_t);
+    evf_word = (lo_en << SDF_F_EVF_LO_EN) | ((lo_t - 1) << SDF_F_EVF_LO_T_LSB) |
+        ((lo_w - 1) << SDF_F_EVF_LO_W_LSB) | (hi_en << SDF_F_EVF_HI_EN) |
+        ((hi_t - 1) << SDF_F_EVF_HI_T_LSB) | ((hi_w - 1) << SDF_F_EVF_HI_W_LSB);
   endfunction
 
   task automatic ctrl(input integer ch, input logic [3:0] value);
@@ -506,9 +584,10 @@ module tb_sdf_top;
     integer total;
     @(negedge clk);
     #1;  // the monitors have recorded everything up to this edge
+    $fdisplay(rec_fd, "H meta_holds %0d", meta_holds);
     $fdisplay(rec_fd, "E %0d", tb_edge);
     $fclose(rec_fd);
-    total = checks + u_apb.checks + u_sink.checks;
+    total = checks + meta_checks + u_apb.checks + u_sink.checks;
     $display("tb_sdf_top: %0d edges, %0d samples taken, %0d APB writes, %0d reads, %0d PSLVERR",
              tb_edge, sink_pops, u_apb.writes, u_apb.reads, u_apb.slverrs);
     $display("tb_sdf_top: PSLVERR by cause: map %0d, read-only %0d, locked %0d, range %0d",

@@ -28,7 +28,6 @@ bind sdf_fifo sdf_fifo_chk u_fifo_chk (
     .clk          (clk),
     .rst_n        (rst_n),
     .comb_valid_q (comb_valid_q),
-    .comb_chan_q  (comb_chan_q),
     .comb_data_q  (comb_data_q),
     .comb_sat_q   (comb_sat_q),
     .comb_first_q (comb_first_q),
@@ -47,6 +46,7 @@ bind sdf_integ sdf_comb_chk u_comb_chk (
     .regs_run      (regs_run),
     .comb_ack      (comb_ack),
     .integ_req_q   (integ_req_q),
+    .integ_age_q   (integ_age_q),
     .integ_snap_q  (integ_snap_q),
     .integ_newest_q(integ_newest_q)
 );
