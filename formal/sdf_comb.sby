@@ -3,7 +3,7 @@
 # with the wrapper's lemma, which is proved together with it.
 [options]
 mode prove
-depth 16
+depth 20
 
 [engines]
 smtbmc yices

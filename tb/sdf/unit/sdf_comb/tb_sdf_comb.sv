@@ -1,6 +1,7 @@
-// Unit test of sdf_comb (sigma-delta front end specification, sections 5 and 10.5): eight request
-// generators with their own bitstreams; every output must be sat16((raw - DF_OFS) >>> SHIFT)
-// with raw from a direct boxcar convolution, at a + 7 of its service cycle, with channel, SAT and
+// Unit test of sdf_comb (sigma-delta front end specification, sections 5 and 10.6): eight request
+// generators with their own bitstreams and request ages; every output must be
+// sat16((raw - DF_OFS) >>> SHIFT) with raw from a direct boxcar convolution, on its channel's
+// output, exactly 14 edges after its request rose (c_k + 19) whatever its slot, with SAT and
 // FIRST; comb_ack exactly at slot = channel (0 after reset). Full-scale, offset and shift corners,
 // random orders and ratios, requests back to back, settings moving, reset in operation.
 module tb_sdf_comb;
@@ -9,10 +10,12 @@ module tb_sdf_comb;
 
   localparam integer RANDOM_CYCLES = 300000;
   localparam integer WATCHDOG_CYCLES = 1000000;
-  localparam integer OUT_RING = 16;
-  localparam integer PIPE_LAT = 7;  // service cycle after edge a -> comb_valid_q at a + 7
+  localparam integer OUT_RING = 32;
+  localparam integer PIPE_LAT = 7;  // service cycle after edge a -> result at a + 7
+  localparam integer HOLD_TO = SDF_AGE_MAX;  // then held 7 - age edges: c_k + 19 for every age
 
   logic [SDF_NCH-1:0] integ_req_q;
+  logic [SDF_NCH*SDF_AGE_W-1:0] integ_age_q;
   logic [SDF_NCH*SDF_DF_ACC_W-1:0] integ_snap_q;
   logic [SDF_NCH-1:0] integ_newest_q;
   logic [SDF_NCH-1:0] integ_fresh_q;
@@ -22,11 +25,10 @@ module tb_sdf_comb;
   logic [SDF_NCH*SDF_DF_SHIFT_W-1:0] regs_df_shift;
   logic [SDF_NCH*SDF_DF_OFS_W-1:0] regs_df_ofs;
   logic [SDF_NCH-1:0] comb_ack;
-  logic comb_valid_q;
-  logic [SDF_CH_W-1:0] comb_chan_q;
-  logic [SDF_DATA_W-1:0] comb_data_q;
-  logic comb_sat_q;
-  logic comb_first_q;
+  logic [SDF_NCH-1:0] comb_valid_q;
+  logic [SDF_NCH*SDF_DATA_W-1:0] comb_data_q;
+  logic [SDF_NCH-1:0] comb_sat_q;
+  logic [SDF_NCH-1:0] comb_first_q;
   logic clk;
   logic rst_n;
 
@@ -36,6 +38,8 @@ module tb_sdf_comb;
   int unsigned output_count;
   int unsigned sat_count;
   int unsigned ack_count;
+  int unsigned age_hist[SDF_AGE_MAX+1];
+  int unsigned multi_count;  // edges with outputs of two or more channels
 
   // Request generators, one per channel.
   sdf_ref_filter gen_filter[SDF_NCH];
@@ -52,17 +56,18 @@ module tb_sdf_comb;
   // Reference of the schedule and the outputs.
   longint edge_no;
   longint slot_base;  // edge before reset release: slot 0 after it
-  bit exp_valid[OUT_RING];
-  bit [SDF_CH_W-1:0] exp_chan[OUT_RING];
-  bit [SDF_DATA_W-1:0] exp_data[OUT_RING];
-  bit exp_sat[OUT_RING];
-  bit exp_first[OUT_RING];
-  longint exp_raw[OUT_RING];
+  bit [SDF_NCH-1:0] exp_valid[OUT_RING];
+  bit [SDF_DATA_W-1:0] exp_data[OUT_RING][SDF_NCH];
+  bit exp_sat[OUT_RING][SDF_NCH];
+  bit exp_first[OUT_RING][SDF_NCH];
+  longint exp_raw[OUT_RING][SDF_NCH];
+  int gen_age[SDF_NCH];  // cycles the pending request has waited
 
   sdf_comb u_dut (
       .clk           (clk),
       .rst_n         (rst_n),
       .integ_req_q   (integ_req_q),
+      .integ_age_q   (integ_age_q),
       .integ_snap_q  (integ_snap_q),
       .integ_newest_q(integ_newest_q),
       .integ_fresh_q (integ_fresh_q),
@@ -73,7 +78,6 @@ module tb_sdf_comb;
       .regs_df_ofs   (regs_df_ofs),
       .comb_ack      (comb_ack),
       .comb_valid_q  (comb_valid_q),
-      .comb_chan_q   (comb_chan_q),
       .comb_data_q   (comb_data_q),
       .comb_sat_q    (comb_sat_q),
       .comb_first_q  (comb_first_q)
@@ -132,6 +136,7 @@ module tb_sdf_comb;
     integ_emit_q[channel] = index >= gen_filter[channel].order - 1;
     integ_first_q[channel] = index == gen_filter[channel].order - 1;
     integ_req_q[channel] = 1'b1;
+    gen_age[channel] = 0;
   endtask
 
   // A new run of a channel: order, ratio and bit source; the next request is fresh.
@@ -161,6 +166,7 @@ module tb_sdf_comb;
         if (gen_wait[c] <= 0) next_request(c);
         else gen_wait[c]--;
       end
+      integ_age_q[c*SDF_AGE_W+:SDF_AGE_W] = SDF_AGE_W'(gen_age[c]);
     end
     #1;
     slot = int'((edge_no - slot_base) % SDF_NSLOT);
@@ -180,51 +186,56 @@ module tb_sdf_comb;
     for (int c = 0; c < SDF_NCH; c++) begin
       if (exp_ack[c]) begin
         ack_count++;
+        age_hist[gen_age[c]]++;
         if (integ_emit_q[c]) begin
-          ring = int'((edge_no + PIPE_LAT) % OUT_RING);
+          // the request rose gen_age cycles ago: out 14 edges after that, whatever the slot
+          ring = int'((edge_no + PIPE_LAT + HOLD_TO - gen_age[c]) % OUT_RING);
           value = scaled(gen_raw[c], c);
-          exp_valid[ring] = 1'b1;
-          exp_chan[ring] = SDF_CH_W'(c);
-          exp_sat[ring] = value > 32767 || value < -32768;
-          exp_data[ring] = value > 32767 ? 16'h7FFF : (value < -32768 ? 16'h8000 : 16'(value));
-          exp_first[ring] = integ_first_q[c];
-          exp_raw[ring] = gen_raw[c];
+          exp_valid[ring][c] = 1'b1;
+          exp_sat[ring][c] = value > 32767 || value < -32768;
+          exp_data[ring][c] = value > 32767 ? 16'h7FFF : (value < -32768 ? 16'h8000 : 16'(value));
+          exp_first[ring][c] = integ_first_q[c];
+          exp_raw[ring][c] = gen_raw[c];
         end
       end
     end
     @(negedge clk);
     edge_no++;
     ring = int'(edge_no % OUT_RING);
-    if (!rst_n) exp_valid[ring] = 1'b0;
+    if (!rst_n) exp_valid[ring] = '0;
     if (comb_valid_q !== exp_valid[ring])
       $fatal(1, "edge %0d: comb_valid_q %b, expected %b", edge_no, comb_valid_q, exp_valid[ring]);
-    if (exp_valid[ring]) begin
-      if (comb_chan_q !== exp_chan[ring] || comb_data_q !== exp_data[ring] ||
-          comb_sat_q !== exp_sat[ring] || comb_first_q !== exp_first[ring])
-        $fatal(
-            1,
-            "edge %0d: channel %0d data %h SAT %b FIRST %b, expected %0d %h %b %b (raw %0d)",
-            edge_no,
-            comb_chan_q,
-            comb_data_q,
-            comb_sat_q,
-            comb_first_q,
-            exp_chan[ring],
-            exp_data[ring],
-            exp_sat[ring],
-            exp_first[ring],
-            exp_raw[ring]
-        );
-      output_count++;
-      if (exp_sat[ring]) sat_count++;
+    if ($countones(exp_valid[ring]) > 1) multi_count++;
+    for (int c = 0; c < SDF_NCH; c++) begin
+      if (exp_valid[ring][c]) begin
+        if (comb_data_q[c*SDF_DATA_W+:SDF_DATA_W] !== exp_data[ring][c] ||
+            comb_sat_q[c] !== exp_sat[ring][c] || comb_first_q[c] !== exp_first[ring][c])
+          $fatal(
+              1,
+              "edge %0d: channel %0d data %h SAT %b FIRST %b, expected %h %b %b (raw %0d)",
+              edge_no,
+              c,
+              comb_data_q[c*SDF_DATA_W+:SDF_DATA_W],
+              comb_sat_q[c],
+              comb_first_q[c],
+              exp_data[ring][c],
+              exp_sat[ring][c],
+              exp_first[ring][c],
+              exp_raw[ring][c]
+          );
+        output_count++;
+        if (exp_sat[ring][c]) sat_count++;
+      end
     end
-    exp_valid[ring] = 1'b0;
+    exp_valid[ring] = '0;
     check_count++;
-    // the integ drops its request after the ack
+    // the integ drops its request after the ack; a waiting one ages
     for (int c = 0; c < SDF_NCH; c++) begin
       if (exp_ack[c]) begin
         integ_req_q[c] = 1'b0;
         gen_wait[c] = gen_gap_max == 0 ? 0 : rand_range(0, gen_gap_max);
+      end else if (integ_req_q[c]) begin
+        gen_age[c]++;
       end
     end
   endtask
@@ -236,7 +247,7 @@ module tb_sdf_comb;
   task automatic do_reset(input int cycles);
     rst_n = 1'b0;
     integ_req_q = '0;
-    for (int i = 0; i < OUT_RING; i++) exp_valid[i] = 1'b0;
+    for (int i = 0; i < OUT_RING; i++) exp_valid[i] = '0;
     steps(cycles);
     rst_n = 1'b1;
     slot_base = edge_no;
@@ -263,6 +274,7 @@ module tb_sdf_comb;
     slot_base = 0;
     gen_gap_max = 0;
     integ_req_q = '0;
+    integ_age_q = '0;
     integ_snap_q = '0;
     integ_newest_q = '0;
     integ_fresh_q = '0;
@@ -277,9 +289,12 @@ module tb_sdf_comb;
       gen_ord[c] = 3;
       gen_ratio[c] = 64;
       gen_force[c] = 0;
+      gen_age[c] = 0;
       new_run(c, 3, 64, 0);
     end
-    for (int i = 0; i < OUT_RING; i++) exp_valid[i] = 1'b0;
+    for (int i = 0; i <= SDF_AGE_MAX; i++) age_hist[i] = 0;
+    multi_count = 0;
+    for (int i = 0; i < OUT_RING; i++) exp_valid[i] = '0;
     do_reset(3);
 
     // Back to back: one output per cycle over all eight channels.
@@ -318,8 +333,13 @@ module tb_sdf_comb;
 
     if (output_count < 50000 || sat_count < 100)
       $fatal(1, "too little activity: %0d outputs, %0d saturated", output_count, sat_count);
-    $display("TEST PASSED: sdf_comb checks=%0d acks=%0d outputs=%0d saturated=%0d", check_count,
-             ack_count, output_count, sat_count);
+    for (int i = 0; i <= SDF_AGE_MAX; i++)
+    if (age_hist[i] == 0) $fatal(1, "no request served at age %0d", i);
+    if (multi_count == 0) $fatal(1, "no edge with outputs of two channels");
+    $display(
+        "TEST PASSED: sdf_comb checks=%0d acks=%0d outputs=%0d saturated=%0d multi=%0d age0=%0d age7=%0d",
+        check_count, ack_count, output_count, sat_count, multi_count, age_hist[0],
+        age_hist[SDF_AGE_MAX]);
     $finish;
   end
 
