@@ -1,39 +1,40 @@
 // Formal property wrapper of sdf_fifo with sdf_fifo_mem (sigma-delta front end specification,
-// sections 8 and 11): level within 0..16 and moved by writes minus pops, a sample offered at
-// full dropped with its channel's pulse and GAP on that channel's next sample, valid and payload
-// held until ready, and no sample lost, duplicated or reordered (one watched sample, chosen
-// freely, must reach the head intact after exactly the samples written before it).
+// sections 8 and 11): up to eight samples offered at one edge, taken in channel order, the i-th
+// kept while level + i < 16; level within 0..16 and moved by writes minus pops, a dropped sample
+// with its channel's pulse and GAP on that channel's next sample, valid whenever a sample is
+// held, valid and payload held until ready, and no sample lost, duplicated or reordered (one
+// watched sample, chosen freely among those offered, must reach the head intact after exactly
+// the samples written before it).
 // The concurrent-SVA twin is tb/checkers/sdf_fifo_formal_sva.sv.
 module sdf_fifo_props (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        comb_valid_q,
-    input logic [ 2:0] comb_chan_q,
-    input logic [15:0] comb_data_q,
-    input logic        comb_sat_q,
-    input logic        comb_first_q,
-    input logic        sdf_out_ready,
-    input logic        watch           // free: picks the watched sample among the writes
+    input logic         clk,
+    input logic         rst_n,
+    input logic [  7:0] comb_valid_q,
+    input logic [127:0] comb_data_q,
+    input logic [  7:0] comb_sat_q,
+    input logic [  7:0] comb_first_q,
+    input logic         sdf_out_ready,
+    input logic         watch,          // free: picks the watched sample among the writes
+    input logic [  2:0] watch_ch        // and its channel
 );
   `include "sdf_defs.vh"
 
-  logic        sdf_out_valid;
-  logic [15:0] sdf_out_data;
-  logic [ 2:0] sdf_out_chan;
-  logic [ 2:0] sdf_out_flags;
-  logic [ 7:0] fifo_drop_q;
-  logic [ 4:0] fifo_level_q;
-  logic        fifo_mem_wr_en;
-  logic [ 3:0] fifo_mem_wr_addr;
-  logic [21:0] fifo_mem_wr_data;
-  logic [ 3:0] fifo_mem_rd_addr;
-  logic [21:0] fmem_rd_data;
+  logic         sdf_out_valid;
+  logic [ 15:0] sdf_out_data;
+  logic [  2:0] sdf_out_chan;
+  logic [  2:0] sdf_out_flags;
+  logic [  7:0] fifo_drop_q;
+  logic [  4:0] fifo_level_q;
+  logic [  7:0] fifo_mem_wr_en;
+  logic [ 31:0] fifo_mem_wr_addr;
+  logic [175:0] fifo_mem_wr_data;
+  logic [  3:0] fifo_mem_rd_addr;
+  logic [ 21:0] fmem_rd_data;
 
   sdf_fifo u_dut (
       .clk             (clk),
       .rst_n           (rst_n),
       .comb_valid_q    (comb_valid_q),
-      .comb_chan_q     (comb_chan_q),
       .comb_data_q     (comb_data_q),
       .comb_sat_q      (comb_sat_q),
       .comb_first_q    (comb_first_q),
@@ -67,22 +68,36 @@ module sdf_fifo_props (
 
   logic [ 4:0] ref_count_q;
   logic [ 7:0] ref_gap_q;
-  logic        ref_full;
-  logic        offer;
-  logic        accept;
+  logic [ 7:0] kept;
+  logic [23:0] rank;  // offered samples of lower channels, 3 bits per channel
+  logic [ 4:0] n_kept;
   logic        pop;
-  logic [21:0] offer_word;
   logic [21:0] head_word;
+  logic [21:0] wch_offer;
   logic        wch_on_q;  // the watched sample is held
   logic        wch_used_q;  // a sample was watched since reset
   logic [21:0] wch_word_q;
   logic [ 4:0] wch_ahead_q;
 
-  assign ref_full = (ref_count_q == DEPTH);
-  assign offer = comb_valid_q;
-  assign accept = offer && !ref_full;
+  always_comb begin
+    logic [3:0] count;
+    count  = 4'd0;
+    n_kept = 5'd0;
+    for (int c = 0; c < 8; c++) begin
+      rank[3*c+:3] = count[2:0];
+      kept[c] = comb_valid_q[c] && ({1'b0, ref_count_q} + {2'b0, count} < 6'd16);
+      if (comb_valid_q[c]) count = count + 4'd1;
+      if (kept[c]) n_kept = n_kept + 5'd1;
+    end
+  end
   assign pop = sdf_out_valid && sdf_out_ready;
-  assign offer_word = {comb_first_q, ref_gap_q[comb_chan_q], comb_sat_q, comb_chan_q, comb_data_q};
+  assign wch_offer = {
+    comb_first_q[watch_ch],
+    ref_gap_q[watch_ch],
+    comb_sat_q[watch_ch],
+    watch_ch,
+    comb_data_q[16*watch_ch+:16]
+  };
   assign head_word = {sdf_out_flags, sdf_out_chan, sdf_out_data};
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -94,15 +109,13 @@ module sdf_fifo_props (
       wch_word_q  <= 22'd0;
       wch_ahead_q <= 5'd0;
     end else begin
-      ref_count_q <= ref_count_q + {4'd0, accept} - {4'd0, pop};
-      if (offer) begin
-        ref_gap_q[comb_chan_q] <= ref_full;
-      end
-      if (accept && watch && !wch_used_q) begin
+      ref_count_q <= ref_count_q + n_kept - {4'd0, pop};
+      ref_gap_q   <= (ref_gap_q & ~comb_valid_q) | (comb_valid_q & ~kept);
+      if (kept[watch_ch] && watch && !wch_used_q) begin
         wch_on_q    <= 1'b1;
         wch_used_q  <= 1'b1;
-        wch_word_q  <= offer_word;
-        wch_ahead_q <= ref_count_q - {4'd0, pop};
+        wch_word_q  <= wch_offer;
+        wch_ahead_q <= ref_count_q - {4'd0, pop} + {2'd0, rank[3*watch_ch+:3]};
       end else if (wch_on_q && pop) begin
         if (wch_ahead_q == 5'd0) begin
           wch_on_q <= 1'b0;
@@ -116,8 +129,7 @@ module sdf_fifo_props (
   // ------------------------------------------------------------ history
   logic        past_valid;
   logic        prev_rst_n;
-  logic        prev_drop_case;  // a sample offered while 16 were held
-  logic [ 2:0] prev_chan;
+  logic [ 7:0] prev_drops;  // samples offered and not kept
   logic        prev_stall;  // valid and not ready
   logic [21:0] prev_head_word;
 
@@ -125,8 +137,7 @@ module sdf_fifo_props (
   always_ff @(posedge clk) begin
     past_valid     <= 1'b1;
     prev_rst_n     <= rst_n;
-    prev_drop_case <= offer && ref_full;
-    prev_chan      <= comb_chan_q;
+    prev_drops     <= comb_valid_q & ~kept;
     prev_stall     <= sdf_out_valid && !sdf_out_ready;
     prev_head_word <= head_word;
   end
@@ -143,11 +154,10 @@ module sdf_fifo_props (
   // F2 A sample is presented whenever one is held.
   p_valid :
   assert property (@(posedge clk) !rst_n || (sdf_out_valid == (ref_count_q != 5'd0)));
-  // F3 A sample offered at full raises the one-cycle drop pulse of its channel, and only then.
+  // F3 A sample not kept raises the one-cycle drop pulse of its channel, and only then.
   p_drop :
   assert property (@(posedge clk)
-      !(past_valid && rst_n && prev_rst_n) ||
-      (fifo_drop_q == (prev_drop_case ? (8'd1 << prev_chan) : 8'd0)));
+      !(past_valid && rst_n && prev_rst_n) || (fifo_drop_q == prev_drops));
   // F4 Valid and payload hold while the sink is not ready.
   p_hold :
   assert property (@(posedge clk)

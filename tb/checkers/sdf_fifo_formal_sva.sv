@@ -1,46 +1,66 @@
-// Concurrent-SVA twins of the sdf_fifo formal properties (formal/sdf_fifo_props.sv, F1..F5).
-// The watched sample is picked at random among the writes and picked anew once it has left.
+// Concurrent-SVA twins of the sdf_fifo formal properties (formal/sdf_fifo_props.sv, F1..F5):
+// up to eight samples offered at an edge, the i-th kept while level + i < 16. The watched
+// sample is picked at random among the writes and picked anew once it has left.
 // Bound to sdf_fifo; fsva_hits counts non-vacuous evaluations, fsva_watched the watched samples.
 module sdf_fifo_formal_sva (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        comb_valid_q,
-    input logic [ 2:0] comb_chan_q,
-    input logic [15:0] comb_data_q,
-    input logic        comb_sat_q,
-    input logic        comb_first_q,
-    input logic        sdf_out_ready,
-    input logic        sdf_out_valid,
-    input logic [15:0] sdf_out_data,
-    input logic [ 2:0] sdf_out_chan,
-    input logic [ 2:0] sdf_out_flags,
-    input logic [ 7:0] fifo_drop_q,
-    input logic [ 4:0] fifo_level_q
+    input logic         clk,
+    input logic         rst_n,
+    input logic [  7:0] comb_valid_q,
+    input logic [127:0] comb_data_q,
+    input logic [  7:0] comb_sat_q,
+    input logic [  7:0] comb_first_q,
+    input logic         sdf_out_ready,
+    input logic         sdf_out_valid,
+    input logic [ 15:0] sdf_out_data,
+    input logic [  2:0] sdf_out_chan,
+    input logic [  2:0] sdf_out_flags,
+    input logic [  7:0] fifo_drop_q,
+    input logic [  4:0] fifo_level_q
 );
   localparam [4:0] DEPTH = 5'd16;
 
   // ------------------------------------------------------------ reference model (section 8)
   logic [ 4:0] ref_count_q;
   logic [ 7:0] ref_gap_q;
-  logic        ref_full;
-  logic        offer;
-  logic        accept;
+  logic [ 7:0] kept;
+  logic [23:0] rank;
+  logic [ 4:0] n_kept;
   logic        pop;
-  logic [21:0] offer_word;
   logic [21:0] head_word;
   logic        watch;
+  logic [ 2:0] watch_ch;
+  logic [21:0] wch_offer;
   logic        wch_on_q;
   logic [21:0] wch_word_q;
   logic [ 4:0] wch_ahead_q;
+  logic [ 7:0] drops;
 
-  assign ref_full = (ref_count_q == DEPTH);
-  assign offer = comb_valid_q;
-  assign accept = offer && !ref_full;
+  always_comb begin
+    logic [3:0] count;
+    count  = 4'd0;
+    n_kept = 5'd0;
+    for (int c = 0; c < 8; c++) begin
+      rank[3*c+:3] = count[2:0];
+      kept[c] = comb_valid_q[c] && ({1'b0, ref_count_q} + {2'b0, count} < 6'd16);
+      if (comb_valid_q[c]) count = count + 4'd1;
+      if (kept[c]) n_kept = n_kept + 5'd1;
+    end
+  end
+  assign drops = comb_valid_q & ~kept;
   assign pop = sdf_out_valid && sdf_out_ready;
-  assign offer_word = {comb_first_q, ref_gap_q[comb_chan_q], comb_sat_q, comb_chan_q, comb_data_q};
+  assign wch_offer = {
+    comb_first_q[watch_ch],
+    ref_gap_q[watch_ch],
+    comb_sat_q[watch_ch],
+    watch_ch,
+    comb_data_q[16*watch_ch+:16]
+  };
   assign head_word = {sdf_out_flags, sdf_out_chan, sdf_out_data};
 
-  always_ff @(posedge clk) watch <= ($urandom_range(3) == 0);
+  always_ff @(posedge clk) begin
+    watch <= ($urandom_range(3) == 0);
+    watch_ch <= 3'($urandom_range(7));
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -50,14 +70,12 @@ module sdf_fifo_formal_sva (
       wch_word_q  <= 22'd0;
       wch_ahead_q <= 5'd0;
     end else begin
-      ref_count_q <= ref_count_q + {4'd0, accept} - {4'd0, pop};
-      if (offer) begin
-        ref_gap_q[comb_chan_q] <= ref_full;
-      end
-      if (accept && watch && !wch_on_q) begin
+      ref_count_q <= ref_count_q + n_kept - {4'd0, pop};
+      ref_gap_q   <= (ref_gap_q & ~comb_valid_q) | drops;
+      if (kept[watch_ch] && watch && !wch_on_q) begin
         wch_on_q    <= 1'b1;
-        wch_word_q  <= offer_word;
-        wch_ahead_q <= ref_count_q - {4'd0, pop};
+        wch_word_q  <= wch_offer;
+        wch_ahead_q <= ref_count_q - {4'd0, pop} + {2'd0, rank[3*watch_ch+:3]};
       end else if (wch_on_q && pop) begin
         if (wch_ahead_q == 5'd0) begin
           wch_on_q <= 1'b0;
@@ -78,12 +96,9 @@ module sdf_fifo_formal_sva (
   a_valid :
   assert property (@(posedge clk) disable iff (!rst_n) sdf_out_valid == (ref_count_q != 5'd0))
   else $fatal(1, "sdf_fifo: valid %0b with %0d held", sdf_out_valid, ref_count_q);
-  // F3 A sample offered at full raises the one-cycle drop pulse of its channel, and only then.
+  // F3 A sample not kept raises the one-cycle drop pulse of its channel, and only then.
   a_drop :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (offer && ref_full |=> fifo_drop_q == (8'd1 << $past(
-      comb_chan_q
-  ))) and(!(offer && ref_full) |=> fifo_drop_q == 8'd0))
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> fifo_drop_q == $past(drops))
   else $fatal(1, "sdf_fifo: drop pulse %b", fifo_drop_q);
   // F4 Valid and payload hold while the sink is not ready.
   a_hold :
@@ -102,11 +117,15 @@ module sdf_fifo_formal_sva (
   int unsigned fsva_hits = 0;
   int unsigned fsva_watched = 0;
   int unsigned fsva_drops = 0;
+  int unsigned fsva_multi = 0;  // edges with two or more samples kept
   always_ff @(posedge clk) begin
     if (rst_n) begin
-      fsva_hits <= fsva_hits + 32'd1 + 32'(offer) + 32'(sdf_out_valid && !sdf_out_ready);
+      fsva_hits <= fsva_hits + 32'd1 + 32'($countones(
+          comb_valid_q
+      )) + 32'(sdf_out_valid && !sdf_out_ready);
       if (wch_on_q && (wch_ahead_q == 5'd0) && pop) fsva_watched <= fsva_watched + 32'd1;
-      if (offer && ref_full) fsva_drops <= fsva_drops + 32'd1;
+      fsva_drops <= fsva_drops + 32'($countones(drops));
+      if (n_kept > 5'd1) fsva_multi <= fsva_multi + 32'd1;
     end
   end
 

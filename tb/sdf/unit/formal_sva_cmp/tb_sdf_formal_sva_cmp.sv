@@ -20,6 +20,13 @@ module tb_sdf_formal_sva_cmp;
   logic        cap_bit_q;
   logic        cmp_hi_q;
   logic        cmp_lo_q;
+  // release 1.1 outputs, checked by the unit test of sdf_cmp and the top-level tests
+  logic        cmp_bound_q;
+  logic        cmp_dec_q;
+  logic        cmp_hi_over_q;
+  logic        cmp_hi_under_q;
+  logic        cmp_lo_over_q;
+  logic        cmp_lo_under_q;
 
   sdf_cmp dut (.*);
 

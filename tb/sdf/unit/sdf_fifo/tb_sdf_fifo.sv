@@ -1,24 +1,25 @@
 // Unit test of sdf_fifo with sdf_fifo_mem (sigma-delta front end specification, sections 8 and
-// 10.8) against a queue model: drop at 16 held (even when the head leaves) with its pulse and GAP,
-// order, payload, level, hold until ready, presentation within 4 cycles, memory word layout; the
-// worst-case rate with a sink ready 3 in 4 loses nothing; the storage alone. Random back-pressure
-// and offers, stalls, reset in operation.
+// 10.10) against a queue model: up to eight samples offered at one edge, taken in channel order,
+// the i-th kept while level + i < 16 (even when the head leaves) with its pulse and GAP, order,
+// payload, level, hold until ready, presentation from the write edge when nothing is ahead,
+// memory words in order at distinct addresses; the worst-case rate in bursts of eight with a
+// sink ready 3 in 4 loses nothing; the storage alone. Random back-pressure and offers, stalls,
+// reset in operation.
 module tb_sdf_fifo;
   `include "sdf_defs.vh"
 
   localparam integer RANDOM_CYCLES = 200000;
   localparam integer WATCHDOG_CYCLES = 600000;
   localparam integer DEPTH = SDF_FIFO_DEPTH;
-  localparam integer PRESENT_MAX = 4;
+  localparam integer PRESENT_MAX = 0;  // section 8: presented from the write edge
   localparam integer LOG = 64;  // accepted words remembered for the memory-write check
 
   logic clk;
   logic rst_n;
-  logic comb_valid_q;
-  logic [SDF_CH_W-1:0] comb_chan_q;
-  logic [SDF_DATA_W-1:0] comb_data_q;
-  logic comb_sat_q;
-  logic comb_first_q;
+  logic [SDF_NCH-1:0] comb_valid_q;
+  logic [SDF_NCH*SDF_DATA_W-1:0] comb_data_q;
+  logic [SDF_NCH-1:0] comb_sat_q;
+  logic [SDF_NCH-1:0] comb_first_q;
   logic sdf_out_ready;
   logic sdf_out_valid;
   logic [SDF_DATA_W-1:0] sdf_out_data;
@@ -26,16 +27,16 @@ module tb_sdf_fifo;
   logic [SDF_FLAGS_W-1:0] sdf_out_flags;
   logic [SDF_NCH-1:0] fifo_drop_q;
   logic [SDF_FIFO_LVL_W-1:0] fifo_level_q;
-  logic fifo_mem_wr_en;
-  logic [SDF_FIFO_AW-1:0] fifo_mem_wr_addr;
-  logic [SDF_WORD_W-1:0] fifo_mem_wr_data;
+  logic [SDF_NCH-1:0] fifo_mem_wr_en;
+  logic [SDF_NCH*SDF_FIFO_AW-1:0] fifo_mem_wr_addr;
+  logic [SDF_NCH*SDF_WORD_W-1:0] fifo_mem_wr_data;
   logic [SDF_FIFO_AW-1:0] fifo_mem_rd_addr;
   logic [SDF_WORD_W-1:0] fmem_rd_data;
 
   // sdf_fifo_mem on its own
-  logic alone_wr_en;
-  logic [SDF_FIFO_AW-1:0] alone_wr_addr;
-  logic [SDF_WORD_W-1:0] alone_wr_data;
+  logic [SDF_NCH-1:0] alone_wr_en;
+  logic [SDF_NCH*SDF_FIFO_AW-1:0] alone_wr_addr;
+  logic [SDF_NCH*SDF_WORD_W-1:0] alone_wr_data;
   logic [SDF_FIFO_AW-1:0] alone_rd_addr;
   logic [SDF_WORD_W-1:0] alone_rd_data;
   logic [SDF_WORD_W-1:0] alone_model[1<<SDF_FIFO_AW];
@@ -48,6 +49,7 @@ module tb_sdf_fifo;
   int unsigned drop_count;
   int unsigned pop_count;
   int unsigned gap_count;
+  int unsigned multi_count;  // edges with two or more samples kept
   int latency_min;
 
   // Queue model: words as the stream shows them, {flags, channel, data}.
@@ -74,7 +76,6 @@ module tb_sdf_fifo;
       .clk             (clk),
       .rst_n           (rst_n),
       .comb_valid_q    (comb_valid_q),
-      .comb_chan_q     (comb_chan_q),
       .comb_data_q     (comb_data_q),
       .comb_sat_q      (comb_sat_q),
       .comb_first_q    (comb_first_q),
@@ -150,10 +151,14 @@ module tb_sdf_fifo;
 
   // The cycle's inputs are set; check the stream and the memory writes, then model the edge.
   task automatic cycle_checks_and_model;
-    bit                    pop;
-    bit                    accept;
-    logic [SDF_WORD_W-1:0] offered;
-    bit                    found;
+    bit                          pop;
+    bit                          accept;
+    logic [      SDF_WORD_W-1:0] offered;
+    bit                          found;
+    int                          rank;
+    int                          held_before;
+    int                          kept;
+    bit   [(1<<SDF_FIFO_AW)-1:0] addr_used;
     if (sdf_out_valid === 1'b1) begin
       if (queue_count == 0) $fatal(1, "edge %0d: valid with no sample held", edge_no);
       if (stream_word() !== queue[queue_head])
@@ -176,27 +181,44 @@ module tb_sdf_fifo;
     pop = sdf_out_valid === 1'b1 && sdf_out_ready;
     prev_stall = sdf_out_valid === 1'b1 && !sdf_out_ready;
     prev_payload = stream_word();
-    accept = rst_n && comb_valid_q && queue_count < DEPTH;
-    offered = {comb_first_q, gap_pending[comb_chan_q], comb_sat_q, comb_chan_q, comb_data_q};
-    if (accept) begin
-      accepted[accepted_total%LOG] = offered;
-      accepted_total++;
-    end
-    // A memory write holds an accepted word (this cycle's or an earlier one), in order.
-    if (rst_n && fifo_mem_wr_en === 1'b1) begin
-      found = 1'b0;
-      while (mem_matched < accepted_total && !found) begin
-        if (accepted[mem_matched%LOG] === fifo_mem_wr_data) found = 1'b1;
-        mem_matched++;
+    // the samples offered at this edge, in channel order: the i-th is kept if level + i < 16
+    held_before = queue_count;
+    rank = 0;
+    for (int c = 0; c < SDF_NCH; c++) begin
+      if (rst_n && comb_valid_q[c]) begin
+        if (held_before + rank < DEPTH) begin
+          accepted[accepted_total%LOG] = {
+            comb_first_q[c], gap_pending[c], comb_sat_q[c], SDF_CH_W'(c), comb_data_q[c*16+:16]
+          };
+          accepted_total++;
+        end
+        rank++;
       end
-      if (!found)
-        $fatal(
-            1,
-            "edge %0d: memory write %h is no accepted word in order",
-            edge_no + 1,
-            fifo_mem_wr_data
-        );
-      check_count++;
+    end
+    // The memory writes hold accepted words (this cycle's or earlier ones), in port order, at
+    // distinct addresses.
+    addr_used = '0;
+    for (int p = 0; p < SDF_NCH; p++) begin
+      if (rst_n && fifo_mem_wr_en[p] === 1'b1) begin
+        if (addr_used[fifo_mem_wr_addr[p*SDF_FIFO_AW+:SDF_FIFO_AW]])
+          $fatal(1, "edge %0d: two memory writes to one address", edge_no + 1);
+        addr_used[fifo_mem_wr_addr[p*SDF_FIFO_AW+:SDF_FIFO_AW]] = 1'b1;
+        found = 1'b0;
+        while (mem_matched < accepted_total && !found) begin
+          if (accepted[mem_matched%LOG] === fifo_mem_wr_data[p*SDF_WORD_W+:SDF_WORD_W])
+            found = 1'b1;
+          mem_matched++;
+        end
+        if (!found)
+          $fatal(
+              1,
+              "edge %0d: memory write %h (port %0d) is no accepted word in order",
+              edge_no + 1,
+              fifo_mem_wr_data[p*SDF_WORD_W+:SDF_WORD_W],
+              p
+          );
+        check_count++;
+      end
     end
     if (pop && sdf_out_valid === 1'b1) begin
       if (edge_no + 1 - queue_edge[queue_head] < latency_min)
@@ -205,22 +227,32 @@ module tb_sdf_fifo;
       queue_count--;
       pop_count++;
     end
-    // the edge: a drop is decided on the count held before it, pop or not
+    // the edge: a drop is decided on the count held before it and the rank, pop or not
     exp_drop = '0;
-    if (rst_n && comb_valid_q) begin
-      if (accept) begin
-        queue[(queue_head+queue_count)%DEPTH] = offered;
-        queue_edge[(queue_head+queue_count)%DEPTH] = edge_no + 1;
-        queue_count++;
-        if (gap_pending[comb_chan_q]) gap_count++;
-        gap_pending[comb_chan_q] = 1'b0;
-        accept_count++;
-      end else begin
-        exp_drop[comb_chan_q] = 1'b1;
-        gap_pending[comb_chan_q] = 1'b1;
-        drop_count++;
+    rank = 0;
+    kept = 0;
+    for (int c = 0; c < SDF_NCH; c++) begin
+      if (rst_n && comb_valid_q[c]) begin
+        offered = {
+          comb_first_q[c], gap_pending[c], comb_sat_q[c], SDF_CH_W'(c), comb_data_q[c*16+:16]
+        };
+        if (held_before + rank < DEPTH) begin
+          queue[(queue_head+queue_count)%DEPTH] = offered;
+          queue_edge[(queue_head+queue_count)%DEPTH] = edge_no + 1;
+          queue_count++;
+          if (gap_pending[c]) gap_count++;
+          gap_pending[c] = 1'b0;
+          accept_count++;
+          kept++;
+        end else begin
+          exp_drop[c] = 1'b1;
+          gap_pending[c] = 1'b1;
+          drop_count++;
+        end
+        rank++;
       end
     end
+    if (kept > 1) multi_count++;
     if (!rst_n) model_reset();
   endtask
 
@@ -237,19 +269,27 @@ module tb_sdf_fifo;
     check_count++;
   endtask
 
+  // Up to eight writes at distinct addresses.
   task automatic mem_alone_inputs;
-    alone_wr_en   = rand_range(0, 1);
-    alone_wr_addr = SDF_FIFO_AW'($urandom);
-    alone_wr_data = SDF_WORD_W'($urandom);
-    alone_rd_addr = rand_range(0, 2) == 0 ? alone_wr_addr : SDF_FIFO_AW'($urandom);
+    int base;
+    base = rand_range(0, 15);
+    for (int p = 0; p < SDF_NCH; p++) begin
+      alone_wr_en[p] = rand_range(0, 3) == 0;
+      alone_wr_addr[p*SDF_FIFO_AW+:SDF_FIFO_AW] = SDF_FIFO_AW'(base + 2 * p + (p % 2));
+      alone_wr_data[p*SDF_WORD_W+:SDF_WORD_W] = SDF_WORD_W'($urandom);
+    end
+    alone_rd_addr = rand_range(0, 2) == 0 ? alone_wr_addr[0+:SDF_FIFO_AW] : SDF_FIFO_AW'($urandom);
   endtask
 
+  // offer_pct per channel; burst_mask: these channels offer together this cycle
+  int burst_mask;
   task automatic drive_inputs;
-    comb_valid_q = rand_range(1, 100) <= offer_pct;
-    comb_chan_q  = SDF_CH_W'($urandom);
-    comb_data_q  = SDF_DATA_W'($urandom);
-    comb_sat_q   = 1'($urandom);
-    comb_first_q = rand_range(0, 7) == 0;
+    for (int c = 0; c < SDF_NCH; c++) begin
+      comb_valid_q[c] = burst_mask >= 0 ? burst_mask[c] : rand_range(1, 100) <= offer_pct;
+      comb_data_q[c*16+:16] = SDF_DATA_W'($urandom);
+      comb_sat_q[c] = 1'($urandom);
+      comb_first_q[c] = rand_range(0, 7) == 0;
+    end
     if (ready_pattern != 0) sdf_out_ready = ready_pattern[edge_no%4];
     else sdf_out_ready = rand_range(1, 100) <= ready_pct;
   endtask
@@ -263,9 +303,11 @@ module tb_sdf_fifo;
     #1;
     mem_alone_check();
     cycle_checks_and_model();
-    if (alone_wr_en) begin
-      alone_model[alone_wr_addr] = alone_wr_data;
-      alone_known[alone_wr_addr] = 1'b1;
+    for (int p = 0; p < SDF_NCH; p++) begin
+      if (alone_wr_en[p]) begin
+        alone_model[alone_wr_addr[p*SDF_FIFO_AW+:SDF_FIFO_AW]] = alone_wr_data[p*SDF_WORD_W+:SDF_WORD_W];
+        alone_known[alone_wr_addr[p*SDF_FIFO_AW+:SDF_FIFO_AW]] = 1'b1;
+      end
     end
     @(negedge clk);
     edge_no++;
@@ -299,13 +341,14 @@ module tb_sdf_fifo;
     mem_matched = 0;
     alone_known = '0;
     model_reset();
-    comb_valid_q = 1'b0;
-    comb_chan_q = '0;
+    comb_valid_q = '0;
     comb_data_q = '0;
-    comb_sat_q = 1'b0;
-    comb_first_q = 1'b0;
+    comb_sat_q = '0;
+    comb_first_q = '0;
+    burst_mask = -1;
+    multi_count = 0;
     sdf_out_ready = 1'b0;
-    alone_wr_en = 1'b0;
+    alone_wr_en = '0;
     alone_wr_addr = '0;
     alone_wr_data = '0;
     alone_rd_addr = '0;
@@ -319,16 +362,18 @@ module tb_sdf_fifo;
 
     // Empty FIFO, sink ready, sparse samples: the latency of one sample.
     ready_pct = 100;
-    offer_pct = 5;
+    offer_pct = 1;
     steps(2000);
 
-    // Worst-case rate 0.5 per cycle, sink ready 3 cycles in 4: nothing may be lost.
+    // Worst-case rate 0.5 per cycle, sink ready 3 cycles in 4: nothing may be lost, one sample
+    // a cycle every other cycle, then in bursts of all eight channels every 16 cycles.
     drops_before  = drop_count;
     ready_pattern = 4'b0111;
     for (int i = 0; i < 8000; i++) begin
-      offer_pct = i % 2 == 0 ? 100 : 0;
+      burst_mask = i < 4000 ? (i % 2 == 0 ? (1 << ((i / 2) % 8)) : 0) : (i % 16 == 0 ? 8'hFF : 0);
       step();
     end
+    burst_mask = -1;
     if (drop_count != drops_before)
       $fatal(
           1,
@@ -339,7 +384,7 @@ module tb_sdf_fifo;
 
     // Stall to full and past it at one sample per cycle, then drain: drops, GAP flags.
     ready_pct = 0;
-    offer_pct = 100;
+    offer_pct = 15;
     steps(40);
     if (fifo_level_q !== 5'd16 || drop_count == drops_before)
       $fatal(1, "stalled sink: level %0d, no drop", fifo_level_q);
@@ -349,7 +394,7 @@ module tb_sdf_fifo;
     if (gap_count == 0) $fatal(1, "no GAP flag after drops");
     // Full with the head leaving at the same edge as an offer: still dropped.
     ready_pct = 0;
-    offer_pct = 100;
+    offer_pct = 15;
     steps(30);
     ready_pct = 100;
     steps(3);
@@ -357,7 +402,7 @@ module tb_sdf_fifo;
     // Random offer and ready densities, reset in operation.
     for (int cycle = 0; cycle < RANDOM_CYCLES; cycle++) begin
       if (cycle % 2000 == 0) begin
-        offer_pct = rand_range(0, 3) == 0 ? 100 : rand_range(5, 90);
+        offer_pct = rand_range(0, 3) == 0 ? rand_range(30, 100) : rand_range(1, 15);
         ready_pct = rand_range(0, 3) == 0 ? rand_range(0, 20) : rand_range(30, 100);
       end
       if (rand_range(0, 4999) == 0) do_reset(rand_range(1, 3));
@@ -368,8 +413,9 @@ module tb_sdf_fifo;
       $fatal(
           1, "too little activity: %0d drops, %0d GAP, %0d popped", drop_count, gap_count, pop_count
       );
-    $display("sdf_fifo: accepted=%0d dropped=%0d gap=%0d popped=%0d latency_min=%0d", accept_count,
-             drop_count, gap_count, pop_count, latency_min);
+    if (multi_count < 1000) $fatal(1, "too few edges with several samples kept: %0d", multi_count);
+    $display("sdf_fifo: accepted=%0d dropped=%0d gap=%0d popped=%0d multi=%0d latency_min=%0d",
+             accept_count, drop_count, gap_count, pop_count, multi_count, latency_min);
     $display("TEST PASSED: sdf_fifo checks=%0d", check_count);
     $finish;
   end
