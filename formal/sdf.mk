@@ -3,8 +3,8 @@
 # tb/sdf/unit/formal_sva_<unit>/ (top tb_sdf_formal_sva_<unit>), with the pass rules of the
 # engine's: a proof passes only with status PASS, a bench only with exit 0 and "TEST PASSED".
 
-FORMAL_PROOFS  += sdf_fifo sdf_regs sdf_cmp sdf_comb
-SDF_FORMAL_SVA := formal_sva_fifo formal_sva_regs formal_sva_cmp formal_sva_comb
+FORMAL_PROOFS  += sdf_fifo sdf_regs sdf_cmp sdf_comb sdf_shadow
+SDF_FORMAL_SVA := formal_sva_fifo formal_sva_regs formal_sva_cmp formal_sva_comb formal_sva_shadow
 
 .PHONY: $(addprefix unit-sdf_,$(SDF_FORMAL_SVA))
 
