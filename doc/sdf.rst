@@ -254,10 +254,12 @@ the macro ``SYNTHESIS`` is not defined (synthesis, the elaboration checks and th
 so none of them sees the model). It is off by default; the testbench switches it on:
 
 * ``+sdf_meta``: model on (the random top tests use it; the directed tests leave it off);
-* ``+sdf_meta_seed=N``: seed of the model's draws (32-bit, default 1).
+* ``+sdf_meta_seed=N``: seed of the model's draws (decimal, 32-bit, default 1).
 
-When on, the model draws ``$random`` on the seed at every falling edge of ``clk`` (one 32-bit
-draw per 32 input bits, bit *i* of the draws for input bit *i*); at the next rising edge, an
+When on, the model draws at every falling edge of ``clk`` one 32-bit word per 32 input bits
+(bit *i* of the draws for input bit *i*) from a 32-bit xorshift generator, ``x ^= x << 13;
+x ^= x >> 17; x ^= x << 5``, started at the seed (0 taken as 1), so that Verilator and Icarus
+draw the same sequence; at the next rising edge, an
 input bit that differs from the first flop, and was not held at the previous rising edge, is
 held (the first flop keeps its old value) when its draw bit is 1, probability 1/2. A held bit
 takes the input at the next edge (if the input still differs), so an input change is delayed
@@ -406,8 +408,9 @@ holds.
 
 DF_OFS and DF.SHIFT form one *offset set* per channel, held twice in ``sdf_regs``: the set
 *in force* (``regs_df_ofs``, ``regs_df_shift``, what the comb uses) and the *next* set (the
-shadow). Every accepted write of DF_OFS, or of DF with ORD and RATIO_M1 unchanged (9.1), goes to
-the next set (strobed lanes merged into the next set's word):
+shadow). Every accepted write of DF_OFS or DF (whose ORD and RATIO_M1 can change only with
+EN = 0, 9.1) writes its offset or shift into the next set (strobed lanes merged into the next
+set's word):
 
 * filter not running (EN = 0 or DF_EN = 0): the write goes to both sets at the edge *w* that ends
   it; nothing is pending;
@@ -515,7 +518,8 @@ sets the flag.
 
 CMP_THR (THR_HI, THR_LO) and CMP.HYST form one *threshold set* per channel, held as a set in force
 (``regs_thr_hi``, ``regs_thr_lo``, ``regs_cmp_hyst``) and a next set, as in 5.5. Every accepted
-write of CMP_THR, or of CMP with ORD and RATIO_M1 unchanged, goes to the next set:
+write of CMP_THR or CMP (whose ORD and RATIO_M1 can change only with EN = 0) writes its
+thresholds or hysteresis into the next set:
 
 * comparator not running (EN = 0 or CMP_EN = 0): to both sets at edge *w*;
 * comparator running: to the next set only, setting CMP_PEND. The whole next set becomes in
@@ -591,7 +595,11 @@ cycles in 4 does.
 
 ``PREADY`` is always 1. ``PRDATA`` and ``PSLVERR`` are flops loaded at the edge that ends the
 setup phase and cleared at the edge that ends the access phase (``PRDATA`` is 0 for a write); a
-write acts at the edge that ends the access phase. Byte lanes with ``PSTRB`` 0 keep their bits;
+write acts at the edge that ends the access phase. The access checks below are made on the
+setup phase (PADDR, PWDATA and PSTRB are stable through both phases): the write acts only in the
+access phase that follows its setup phase, through write selects registered at the end of the
+setup phase (an access phase without a setup phase writes nothing; with an APB4-compliant
+master this is the release 1.0 behaviour). Byte lanes with ``PSTRB`` 0 keep their bits;
 range and lock checks look at the merged word (for a staged register, merged into its next-set
 word, 5.5). Reserved bits read 0 and ignore writes. ``PSLVERR`` = 1, with no state change, for:
 
