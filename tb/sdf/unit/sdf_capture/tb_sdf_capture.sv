@@ -1,48 +1,52 @@
-// Unit test of sdf_capture (sigma-delta front end specification, sections 4 and 10.3) against
-// an edge-by-edge reference: internal strobe or external active edge (both polarities), the bit
-// of one edge earlier, EN gating, the first edge after enable, the bit held between captures.
-// Random data, clocks (also faster than allowed), strobes, EN, mode changes, reset in operation.
+// Unit test of sdf_capture (sigma-delta front end specification, sections 4 and 10.4) against
+// an edge-by-edge reference: internal strobe, external active edge (both polarities) or the
+// Manchester decoder's bit, the bit of one edge earlier (the decoder's own bit in Manchester
+// mode), EN gating, the first edge after enable, the bit held between captures. Random data,
+// clocks (also faster than allowed), strobes, decoded bits, EN, mode changes, reset in operation.
 module tb_sdf_capture;
   `include "sdf_defs.vh"
 
   localparam integer RANDOM_CYCLES = 150000;
   localparam integer WATCHDOG_CYCLES = 400000;
 
-  logic        clk;
-  logic        rst_n;
-  logic        regs_en;
-  logic        regs_mode;
-  logic        regs_ckpol;
-  logic        clkgen_strobe_q;
-  logic        sync_mdat_q;
-  logic        sync_mclk_q;
-  logic        cap_valid_q;
-  logic        cap_bit_q;
+  logic              clk;
+  logic              rst_n;
+  logic              regs_en;
+  logic        [1:0] regs_mode;
+  logic              regs_ckpol;
+  logic              clkgen_strobe_q;
+  logic              sync_mdat_q;
+  logic              sync_mclk_q;
+  logic              mdec_take_q;
+  logic              mdec_bit_q;
+  logic              cap_valid_q;
+  logic              cap_bit_q;
 
-  int unsigned seed;
-  int unsigned check_count;
-  int unsigned cycle_count;
-  int unsigned capture_count;
-  int unsigned ext_capture_count;
+  int unsigned       seed;
+  int unsigned       check_count;
+  int unsigned       cycle_count;
+  int unsigned       capture_count;
+  int unsigned       ext_capture_count;
+  int unsigned       man_capture_count;
 
   // Reference state after the last modelled edge.
-  longint      edge_no;
-  bit          prev_known;  // the data and clock of the previous edge are defined
-  bit          prev_mdat;
-  bit          prev_mclk;
-  bit          model_valid;
-  bit          model_bit;
-  bit          model_any;  // a capture happened since reset: cap_bit_q is defined
+  longint            edge_no;
+  bit                prev_known;  // the data and clock of the previous edge are defined
+  bit                prev_mdat;
+  bit                prev_mclk;
+  bit                model_valid;
+  bit                model_bit;
+  bit                model_any;  // a capture happened since reset: cap_bit_q is defined
   // Edges left before a capture may start after a reset or a mode or polarity change.
-  int          settle;
+  int                settle;
 
   // Stimulus state of the synchronized modulator clock.
-  int          mclk_left;
-  int          mclk_min;
-  int          mclk_max;
-  int          strobe_gap_min;
-  int          strobe_gap_max;
-  int          strobe_left;
+  int                mclk_left;
+  int                mclk_min;
+  int                mclk_max;
+  int                strobe_gap_min;
+  int                strobe_gap_max;
+  int                strobe_left;
 
   sdf_capture u_dut (
       .clk            (clk),
@@ -53,6 +57,8 @@ module tb_sdf_capture;
       .clkgen_strobe_q(clkgen_strobe_q),
       .sync_mdat_q    (sync_mdat_q),
       .sync_mclk_q    (sync_mclk_q),
+      .mdec_take_q    (mdec_take_q),
+      .mdec_bit_q     (mdec_bit_q),
       .cap_valid_q    (cap_valid_q),
       .cap_bit_q      (cap_bit_q)
   );
@@ -86,11 +92,12 @@ module tb_sdf_capture;
     if (regs_en) begin
       if (!prev_known || settle > 0) $fatal(1, "bench: EN high before the capture settled");
       if (regs_mode == SDF_MODE_INT) capture = clkgen_strobe_q;
+      else if (regs_mode == SDF_MODE_MAN) capture = mdec_take_q;
       else capture = active_level(sync_mclk_q) && !active_level(prev_mclk);
     end
     model_valid = capture;
     if (capture) begin
-      model_bit = prev_mdat;
+      model_bit = regs_mode == SDF_MODE_MAN ? mdec_bit_q : prev_mdat;
       model_any = 1'b1;
     end
     prev_mdat  = sync_mdat_q;
@@ -127,6 +134,7 @@ module tb_sdf_capture;
     if (model_valid) begin
       capture_count++;
       if (regs_mode == SDF_MODE_EXT) ext_capture_count++;
+      if (regs_mode == SDF_MODE_MAN) man_capture_count++;
     end
   endtask
 
@@ -145,6 +153,9 @@ module tb_sdf_capture;
       clkgen_strobe_q = 1'b0;
     end
     strobe_left--;
+    // decoded bits at least 6 edges apart (4.3), or any time when the decoder is not used
+    mdec_take_q = rand_range(0, 6) == 0;
+    mdec_bit_q  = 1'($urandom);
   endtask
 
   task automatic step;
@@ -159,7 +170,7 @@ module tb_sdf_capture;
   endtask
 
   // Mode and polarity change only with EN 0 (the register is locked otherwise).
-  task automatic set_mode(input bit mode, input bit ckpol);
+  task automatic set_mode(input logic [1:0] mode, input bit ckpol);
     regs_en = 1'b0;
     step();
     regs_mode = mode;
@@ -206,6 +217,9 @@ module tb_sdf_capture;
     cycle_count = 0;
     capture_count = 0;
     ext_capture_count = 0;
+    man_capture_count = 0;
+    mdec_take_q = 1'b0;
+    mdec_bit_q = 1'b0;
     edge_no = 0;
     prev_known = 1'b0;
     prev_mdat = 1'b0;
@@ -245,6 +259,9 @@ module tb_sdf_capture;
     set_mode(SDF_MODE_EXT, SDF_CKPOL_FALL);
     regs_en = 1'b1;
     steps(200);
+    set_mode(SDF_MODE_MAN, SDF_CKPOL_FALL);
+    regs_en = 1'b1;
+    steps(200);
 
     // Random: mode, polarity, EN, clock and strobe rates; a clock phase of one cycle per level
     // is faster than the specification allows, and each of its active edges still captures.
@@ -252,7 +269,7 @@ module tb_sdf_capture;
       case (rand_range(
           0, 999
       ))
-        0, 1, 2: set_mode(1'($urandom), 1'($urandom));
+        0, 1, 2: set_mode(2'($urandom_range(2)), 1'($urandom));
         3, 4, 5, 6, 7, 8: regs_en = regs_en ? rand_range(0, 2) != 0 : 1'b1;
         9: begin
           mclk_min = rand_range(1, 3);
@@ -269,10 +286,16 @@ module tb_sdf_capture;
       step();
     end
 
-    if (capture_count < 10000 || ext_capture_count < 3000)
-      $fatal(1, "too few captures: %0d (%0d external)", capture_count, ext_capture_count);
-    $display("TEST PASSED: sdf_capture checks=%0d captures=%0d external=%0d", check_count,
-             capture_count, ext_capture_count);
+    if (capture_count < 10000 || ext_capture_count < 3000 || man_capture_count < 1000)
+      $fatal(
+          1,
+          "too few captures: %0d (%0d external, %0d Manchester)",
+          capture_count,
+          ext_capture_count,
+          man_capture_count
+      );
+    $display("TEST PASSED: sdf_capture checks=%0d captures=%0d external=%0d manchester=%0d",
+             check_count, capture_count, ext_capture_count, man_capture_count);
     $finish;
   end
 

@@ -22,6 +22,19 @@ module tb_sdf_cmp;
   logic                           cap_bit_q;
   logic                           cmp_hi_q;
   logic                           cmp_lo_q;
+  logic                           cmp_bound_q;
+  logic                           cmp_dec_q;
+  logic                           cmp_hi_over_q;
+  logic                           cmp_hi_under_q;
+  logic                           cmp_lo_over_q;
+  logic                           cmp_lo_under_q;
+  // release 1.1: decisions after the compare edge, the boundary in the cycle before it
+  bit                             exp_dec;
+  bit            [           3:0] exp_decisions;  // hi over, hi under, lo over, lo under
+  longint                         bound_edge                                             [QUEUE];
+  int                             bound_count;
+  int unsigned                    bound_seen;
+  int unsigned                    dec_seen;
 
   int unsigned                    seed;
   int unsigned                    check_count;
@@ -37,8 +50,8 @@ module tb_sdf_cmp;
   bit                             model_hi;
   bit                             model_lo;
   // compares in flight: edge at which the flag moves, and v
-  longint                         pend_edge                                          [QUEUE];
-  longint                         pend_value                                         [QUEUE];
+  longint                         pend_edge                                              [QUEUE];
+  longint                         pend_value                                             [QUEUE];
   int                             pend_count;
   longint                         last_set_edge_hi;  // edge of the latest HI rise
 
@@ -52,18 +65,24 @@ module tb_sdf_cmp;
   int                             force_bits;  // 0: modulator, 1: all +1, -1: all -1
 
   sdf_cmp u_dut (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .regs_run     (regs_run),
-      .regs_ord     (regs_ord),
-      .regs_ratio_m1(regs_ratio_m1),
-      .regs_thr_hi  (regs_thr_hi),
-      .regs_thr_lo  (regs_thr_lo),
-      .regs_hyst    (regs_hyst),
-      .cap_valid_q  (cap_valid_q),
-      .cap_bit_q    (cap_bit_q),
-      .cmp_hi_q     (cmp_hi_q),
-      .cmp_lo_q     (cmp_lo_q)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .regs_run      (regs_run),
+      .regs_ord      (regs_ord),
+      .regs_ratio_m1 (regs_ratio_m1),
+      .regs_thr_hi   (regs_thr_hi),
+      .regs_thr_lo   (regs_thr_lo),
+      .regs_hyst     (regs_hyst),
+      .cap_valid_q   (cap_valid_q),
+      .cap_bit_q     (cap_bit_q),
+      .cmp_hi_q      (cmp_hi_q),
+      .cmp_lo_q      (cmp_lo_q),
+      .cmp_bound_q   (cmp_bound_q),
+      .cmp_dec_q     (cmp_dec_q),
+      .cmp_hi_over_q (cmp_hi_over_q),
+      .cmp_hi_under_q(cmp_hi_under_q),
+      .cmp_lo_over_q (cmp_lo_over_q),
+      .cmp_lo_under_q(cmp_lo_under_q)
   );
 
   initial clk = 1'b0;
@@ -89,11 +108,15 @@ module tb_sdf_cmp;
     longint hyst;
     bit     prev_hi;
     bit     prev_lo;
-    thr_hi  = longint'($signed(regs_thr_hi));
-    thr_lo  = longint'($signed(regs_thr_lo));
-    hyst    = longint'(regs_hyst);
+    thr_hi = longint'($signed(regs_thr_hi));
+    thr_lo = longint'($signed(regs_thr_lo));
+    hyst = longint'(regs_hyst);
     prev_hi = model_hi;
     prev_lo = model_lo;
+    exp_dec = 1'b1;
+    exp_decisions = {
+      value >= thr_hi, value < thr_hi - hyst, value <= thr_lo, value > thr_lo + hyst
+    };
     if (!model_hi && value >= thr_hi) model_hi = 1'b1;
     else if (model_hi && value < thr_hi - hyst) model_hi = 1'b0;
     if (!model_lo && value <= thr_lo) model_lo = 1'b1;
@@ -111,11 +134,13 @@ module tb_sdf_cmp;
   task automatic model_edge;
     int keep;
     edge_no = edge_no + 1;
+    exp_dec = 1'b0;
     if (!rst_n || !regs_run) begin
       model_running = 1'b0;
       model_hi = 1'b0;
       model_lo = 1'b0;
       pend_count = 0;
+      bound_count = 0;
       return;
     end
     if (!model_running) begin
@@ -124,6 +149,10 @@ module tb_sdf_cmp;
     end
     if (cap_valid_q) begin
       ref_filter.push(cap_bit_q);
+      if (ref_filter.output_done()) begin
+        if (bound_count == QUEUE) $fatal(1, "bench: boundary queue full");
+        bound_edge[bound_count++] = edge_no - 1 + SDF_CMP_BOUND_LAT;
+      end
       if (ref_filter.output_done() && ref_filter.output_index() >= ref_filter.order - 1) begin
         if (pend_count == QUEUE) $fatal(1, "bench: compare queue full");
         pend_edge[pend_count]  = edge_no - 1 + SDF_CMP_LAT;
@@ -142,9 +171,36 @@ module tb_sdf_cmp;
       end
     end
     pend_count = keep;
+    keep = 0;
+    for (int i = 0; i < bound_count; i++) begin
+      if (bound_edge[i] > edge_no) bound_edge[keep++] = bound_edge[i];
+    end
+    bound_count = keep;
   endtask
 
+  // the compare boundary is high in the cycle before a compare edge
+  function automatic bit exp_bound();
+    exp_bound = 1'b0;
+    for (int i = 0; i < bound_count; i++) if (bound_edge[i] == edge_no + 1) exp_bound = 1'b1;
+  endfunction
+
   task automatic check_outputs;
+    if (cmp_bound_q !== exp_bound())
+      $fatal(1, "edge %0d: cmp_bound_q %b, expected %b", edge_no, cmp_bound_q, exp_bound());
+    if (cmp_dec_q !== exp_dec)
+      $fatal(1, "edge %0d: cmp_dec_q %b, expected %b", edge_no, cmp_dec_q, exp_dec);
+    if (exp_dec && {cmp_hi_over_q, cmp_hi_under_q, cmp_lo_over_q, cmp_lo_under_q} !== exp_decisions)
+      $fatal(
+          1,
+          "edge %0d: decisions %b, expected %b",
+          edge_no,
+          {
+            cmp_hi_over_q, cmp_hi_under_q, cmp_lo_over_q, cmp_lo_under_q
+          },
+          exp_decisions
+      );
+    bound_seen += cmp_bound_q;
+    dec_seen += exp_dec;
     if (cmp_hi_q !== model_hi || cmp_lo_q !== model_lo)
       $fatal(
           1,
@@ -293,6 +349,10 @@ module tb_sdf_cmp;
     check_count = 0;
     cycle_count = 0;
     compare_count = 0;
+    bound_count = 0;
+    bound_seen = 0;
+    dec_seen = 0;
+    exp_dec = 1'b0;
     hi_rise_count = 0;
     lo_rise_count = 0;
     edge_no = 0;
@@ -370,8 +430,10 @@ module tb_sdf_cmp;
           hi_rise_count,
           lo_rise_count
       );
-    $display("TEST PASSED: sdf_cmp checks=%0d compares=%0d hi_rises=%0d lo_rises=%0d", check_count,
-             compare_count, hi_rise_count, lo_rise_count);
+    if (bound_seen <= dec_seen) $fatal(1, "no boundary of an output that is not compared");
+    $display(
+        "TEST PASSED: sdf_cmp checks=%0d compares=%0d hi_rises=%0d lo_rises=%0d bounds=%0d decisions=%0d",
+        check_count, compare_count, hi_rise_count, lo_rise_count, bound_seen, dec_seen);
     $finish;
   end
 

@@ -1,6 +1,7 @@
-// Unit test of sdf_integ (sigma-delta front end specification, sections 5 and 10.4): snapshots
+// Unit test of sdf_integ (sigma-delta front end specification, sections 5 and 10.5): snapshots
 // must be I_N at the output's last bit modulo 2^33, from a direct boxcar convolution (N-fold
-// running sum of raw); request at c_k + 5 with its tags, held until the ack (delays 0..7). Start,
+// running sum of raw); request at c_k + 5 with its tags and age (cycles waited), held until the
+// ack (delays 0..7); the output boundary in the cycle after c_k + 1 of every window's last bit. Start,
 // waiting for sync, sync restart and stop swept around a window's last bit, random settings,
 // bitstreams, sync pulses, stops and reset in operation.
 module tb_sdf_integ;
@@ -38,6 +39,11 @@ module tb_sdf_integ;
   logic cap_bit_q;
   logic comb_ack;
   logic integ_req_q;
+  logic [SDF_AGE_W-1:0] integ_age_q;
+  logic integ_bound_q;
+  bit exp_bound;
+  int unsigned bound_count;
+  int unsigned age_max_seen;
   logic [SDF_DF_ACC_W-1:0] integ_snap_q;
   logic integ_newest_q;
   logic integ_fresh_q;
@@ -86,6 +92,8 @@ module tb_sdf_integ;
       .cap_bit_q      (cap_bit_q),
       .comb_ack       (comb_ack),
       .integ_req_q    (integ_req_q),
+      .integ_age_q    (integ_age_q),
+      .integ_bound_q  (integ_bound_q),
       .integ_snap_q   (integ_snap_q),
       .integ_newest_q (integ_newest_q),
       .integ_fresh_q  (integ_fresh_q),
@@ -116,7 +124,8 @@ module tb_sdf_integ;
     int     keep;
     longint raw_value;
     longint index;
-    edge_no = edge_no + 1;
+    edge_no   = edge_no + 1;
+    exp_bound = 1'b0;
     if (!rst_n) begin
       model_state   = STOPPED;
       sched_count   = 0;
@@ -156,6 +165,7 @@ module tb_sdf_integ;
         sched[sched_count].first = index == ref_filter.order - 1;
         sched_count++;
         last_output_edge = edge_no;
+        exp_bound = 1'b1;  // the window's last bit taken at c_k + 1 = this edge
       end
     end
     keep = 0;
@@ -178,6 +188,18 @@ module tb_sdf_integ;
   task automatic check_outputs;
     if (integ_req_q !== pending_valid)
       $fatal(1, "edge %0d: integ_req_q %b, expected %b", edge_no, integ_req_q, pending_valid);
+    if (integ_bound_q !== exp_bound)
+      $fatal(1, "edge %0d: integ_bound_q %b, expected %b", edge_no, integ_bound_q, exp_bound);
+    if (exp_bound) bound_count++;
+    if (pending_valid && integ_age_q !== SDF_AGE_W'(pending_wait))
+      $fatal(
+          1,
+          "edge %0d: integ_age_q %0d, the request waited %0d cycles",
+          edge_no,
+          integ_age_q,
+          pending_wait
+      );
+    if (pending_valid && pending_wait > age_max_seen) age_max_seen = pending_wait;
     check_count++;
     if (pending_valid) begin
       if (integ_snap_q !== pending.snap || integ_newest_q !== pending.newest ||
@@ -326,6 +348,9 @@ module tb_sdf_integ;
     check_count = 0;
     cycle_count = 0;
     request_count = 0;
+    bound_count = 0;
+    age_max_seen = 0;
+    exp_bound = 1'b0;
     taken_count = 0;
     dropped_count = 0;
     restart_count = 0;
@@ -419,8 +444,17 @@ module tb_sdf_integ;
 
     if (request_count < 5000 || restart_count < 500)
       $fatal(1, "too little activity: %0d requests, %0d starts", request_count, restart_count);
-    $display("TEST PASSED: sdf_integ checks=%0d requests=%0d taken=%0d dropped=%0d starts=%0d",
-             check_count, request_count, taken_count, dropped_count, restart_count);
+    if (bound_count < request_count || age_max_seen != ACK_WAIT_MAX)
+      $fatal(
+          1,
+          "boundaries %0d for %0d requests, largest age %0d",
+          bound_count,
+          request_count,
+          age_max_seen
+      );
+    $display(
+        "TEST PASSED: sdf_integ checks=%0d requests=%0d taken=%0d dropped=%0d starts=%0d bounds=%0d",
+        check_count, request_count, taken_count, dropped_count, restart_count, bound_count);
     $finish;
   end
 

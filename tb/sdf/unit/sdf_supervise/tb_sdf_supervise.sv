@@ -41,6 +41,12 @@ module tb_sdf_supervise;
   int                              cap_left;
   int                              run_left;  // equal bits left in the current data run
   int                              run_len_max;
+  // release 1.1: decode errors of the Manchester decoder pass as one-cycle events while EN = 1
+  logic                            mdec_err_q;
+  logic                            sup_mderr_q;
+  bit                              exp_mderr;
+  int unsigned                     mderr_count;
+  int unsigned                     mderr_gated;  // errors while EN = 0: no event
 
   sdf_supervise u_dut (
       .clk         (clk),
@@ -50,8 +56,10 @@ module tb_sdf_supervise;
       .regs_stuck_n(regs_stuck_n),
       .cap_valid_q (cap_valid_q),
       .cap_bit_q   (cap_bit_q),
+      .mdec_err_q  (mdec_err_q),
       .sup_loss_q  (sup_loss_q),
-      .sup_stuck_q (sup_stuck_q)
+      .sup_stuck_q (sup_stuck_q),
+      .sup_mderr_q (sup_mderr_q)
   );
 
   initial clk = 1'b0;
@@ -103,6 +111,8 @@ module tb_sdf_supervise;
   endtask
 
   task automatic check_outputs;
+    if (sup_mderr_q !== exp_mderr)
+      $fatal(1, "edge %0d: sup_mderr_q %b, expected %b", edge_no, sup_mderr_q, exp_mderr);
     if (sup_loss_q !== model_loss)
       $fatal(
           1,
@@ -146,7 +156,12 @@ module tb_sdf_supervise;
 
   task automatic step;
     drive_capture();
+    mdec_err_q = rand_range(0, 49) == 0;
     model_edge();
+    // the event one edge after the decoder's error, only while EN = 1
+    exp_mderr = rst_n && mdec_err_q && regs_en;
+    if (exp_mderr) mderr_count++;
+    else if (mdec_err_q && rst_n) mderr_gated++;
     en_prev_cycle = regs_en;
     @(negedge clk);
     check_outputs();
@@ -241,6 +256,10 @@ module tb_sdf_supervise;
     check_count = 0;
     cycle_count = 0;
     loss_rise_count = 0;
+    mdec_err_q = 1'b0;
+    exp_mderr = 1'b0;
+    mderr_count = 0;
+    mderr_gated = 0;
     stuck_rise_count = 0;
     edge_no = 0;
     model_en = 1'b0;
@@ -310,6 +329,8 @@ module tb_sdf_supervise;
 
     if (loss_rise_count < 1000 || stuck_rise_count < 1000)
       $fatal(1, "too few flag rises: LOSS %0d STUCK %0d", loss_rise_count, stuck_rise_count);
+    if (mderr_count < 1000 || mderr_gated < 100)
+      $fatal(1, "too few decode errors: %0d passed, %0d with EN 0", mderr_count, mderr_gated);
     $display("TEST PASSED: sdf_supervise checks=%0d loss_rises=%0d stuck_rises=%0d", check_count,
              loss_rise_count, stuck_rise_count);
     $finish;
