@@ -1,8 +1,10 @@
-// Unit test of sdf_regs (sigma-delta front end specification, sections 9 and 10.9) against a
-// register model typed from the tables: reset values, RW, RW* locks, RO, W1C, W, reserved bits,
-// PSTRB, every PSLVERR case, PRDATA and PSLVERR timing, sticky status, DATA, sync pulse, IRQ_SUM,
-// sdf_irq and every regs_* output. Directed cases, random legal and illegal traffic with idle-bus
-// noise, random hardware inputs, reset in operation (also mid-transfer).
+// Unit test of sdf_regs (sigma-delta front end specification, sections 9 and 10.11) against a
+// register model typed from the tables: reset values, RW, RW* locks, staged live settings (next
+// sets, PEND, commit at a boundary or a stop), RO, W1C, W, reserved bits, PSTRB, every PSLVERR
+// case, PRDATA and PSLVERR timing, sticky status with MDERR, MDEC counts, DATA of eight channels,
+// sync pulse, IRQ_SUM, sdf_irq and every regs_* output. Directed cases, random legal and illegal
+// traffic with idle-bus noise, random hardware inputs and boundaries, reset in operation (also
+// mid-transfer).
 module tb_sdf_regs;
   `include "sdf_defs.vh"
 
@@ -31,20 +33,28 @@ module tb_sdf_regs;
     K_CMP,
     K_CMP_THR,
     K_SUP,
-    K_DATA
+    K_DATA,
+    K_PEND,
+    K_EVF,
+    K_DF_NXT,
+    K_OFS_NXT,
+    K_CMP_NXT,
+    K_THR_NXT,
+    K_MDEC
   } kind_t;
 
   // Reset values and writable bits, typed in from the register tables of section 9.
-  localparam logic [31:0] ID_VALUE = 32'h5344_4601;
+  localparam logic [31:0] ID_VALUE = 32'h5344_4602;
   localparam logic [31:0] RESET_DF = 32'h0003_3F03;
   localparam logic [31:0] RESET_CMP = 32'h0000_0F03;
   localparam logic [31:0] RESET_CMP_THR = 32'h7FFF_8000;
   localparam logic [31:0] MASK_GCTRL = 32'h0000_3F01;
   localparam logic [31:0] MASK_FIFO_CTRL = 32'h0000_001F;
-  localparam logic [31:0] MASK_STATUS2 = 32'h0000_00FF;
-  localparam logic [31:0] MASK_IRQ_EN2 = 32'h0000_01FF;
+  localparam logic [31:0] MASK_STATUS2 = 32'h00FF_00FF;
+  localparam logic [31:0] MASK_IRQ_EN2 = 32'h00FF_01FF;
   localparam logic [31:0] MASK_CTRL = 32'h0000_000F;
-  localparam logic [31:0] MASK_CLK = 32'h0000_7F03;
+  localparam logic [31:0] MASK_CLK = 32'h00FF_7F07;
+  localparam logic [31:0] MASK_EVF = 32'h9F1F_9F1F;
   localparam logic [31:0] MASK_DF = 32'h001F_FF07;
   localparam logic [31:0] MASK_CMP = 32'hFFFF_1F03;
   localparam logic [31:0] MASK_SUP = 32'h00FF_FFFF;
@@ -62,16 +72,18 @@ module tb_sdf_regs;
   logic PREADY;
   logic PSLVERR;
   logic sync_pin_q;
-  logic [NCH-1:0] cmp_hi_q;
+  logic [NCH-1:0] cmp_hi_q;  // the live comparator flags (the event filters' outputs)
   logic [NCH-1:0] cmp_lo_q;
   logic [NCH-1:0] sup_loss_q;
   logic [NCH-1:0] sup_stuck_q;
+  logic [NCH-1:0] sup_mderr_q;
   logic [NCH-1:0] fifo_drop_q;
   logic [SDF_FIFO_LVL_W-1:0] fifo_level_q;
-  logic comb_valid_q;
-  logic [SDF_CH_W-1:0] comb_chan_q;
-  logic [SDF_DATA_W-1:0] comb_data_q;
-  logic comb_sat_q;
+  logic [NCH-1:0] comb_valid_q;
+  logic [NCH*SDF_DATA_W-1:0] comb_data_q;
+  logic [NCH-1:0] comb_sat_q;
+  logic [NCH-1:0] integ_bound_q;
+  logic [NCH-1:0] cmp_bound_q;
   logic regs_irq_q;
   logic regs_mclk_en;
   logic [5:0] regs_mclk_div;
@@ -80,9 +92,16 @@ module tb_sdf_regs;
   logic [NCH-1:0] regs_cmp_run;
   logic [NCH-1:0] regs_sync_en;
   logic regs_sync_pulse;
-  logic [NCH-1:0] regs_mode;
+  logic [NCH*2-1:0] regs_mode;
   logic [NCH-1:0] regs_ckpol;
   logic [NCH*7-1:0] regs_sdly;
+  logic [NCH*8-1:0] regs_mper;
+  logic [NCH-1:0] regs_evf_hi_en;
+  logic [NCH*5-1:0] regs_evf_hi_w_m1;
+  logic [NCH*5-1:0] regs_evf_hi_t_m1;
+  logic [NCH-1:0] regs_evf_lo_en;
+  logic [NCH*5-1:0] regs_evf_lo_w_m1;
+  logic [NCH*5-1:0] regs_evf_lo_t_m1;
   logic [NCH*3-1:0] regs_df_ord;
   logic [NCH*8-1:0] regs_df_ratio_m1;
   logic [NCH*5-1:0] regs_df_shift;
@@ -106,6 +125,9 @@ module tb_sdf_regs;
   int unsigned sticky_set_count;
   int unsigned sync_pulse_count;
   int unsigned irq_rise_count;
+  int unsigned staged_count;
+  int unsigned commit_count;
+  int unsigned mderr_count;
 
   // Register model: the state after the last modelled edge.
   longint edge_no;
@@ -123,6 +145,16 @@ module tb_sdf_regs;
   logic [31:0] m_cmp_thr[NCH];
   logic [31:0] m_sup[NCH];
   logic [31:0] m_data[NCH];
+  // release 1.1: next sets (words as written), PEND, EVF, decode-error counts; m_df, m_df_ofs,
+  // m_cmp and m_cmp_thr hold the sets in force
+  logic [31:0] n_df[NCH];
+  logic [31:0] n_df_ofs[NCH];
+  logic [31:0] n_cmp[NCH];
+  logic [31:0] n_cmp_thr[NCH];
+  bit m_df_pend[NCH];
+  bit m_cmp_pend[NCH];
+  logic [31:0] m_evf[NCH];
+  logic [15:0] m_mdec[NCH];
   logic [31:0] m_live_prev;
   logic m_sync_prev;
   logic m_irq;
@@ -150,16 +182,18 @@ module tb_sdf_regs;
       .PREADY           (PREADY),
       .PSLVERR          (PSLVERR),
       .sync_pin_q       (sync_pin_q),
-      .cmp_hi_q         (cmp_hi_q),
-      .cmp_lo_q         (cmp_lo_q),
+      .evf_hi           (cmp_hi_q),
+      .evf_lo           (cmp_lo_q),
       .sup_loss_q       (sup_loss_q),
       .sup_stuck_q      (sup_stuck_q),
+      .sup_mderr_q      (sup_mderr_q),
       .fifo_drop_q      (fifo_drop_q),
       .fifo_level_q     (fifo_level_q),
       .comb_valid_q     (comb_valid_q),
-      .comb_chan_q      (comb_chan_q),
       .comb_data_q      (comb_data_q),
       .comb_sat_q       (comb_sat_q),
+      .integ_bound_q    (integ_bound_q),
+      .cmp_bound_q      (cmp_bound_q),
       .regs_irq_q       (regs_irq_q),
       .regs_mclk_en     (regs_mclk_en),
       .regs_mclk_div    (regs_mclk_div),
@@ -171,6 +205,7 @@ module tb_sdf_regs;
       .regs_mode        (regs_mode),
       .regs_ckpol       (regs_ckpol),
       .regs_sdly        (regs_sdly),
+      .regs_mper        (regs_mper),
       .regs_df_ord      (regs_df_ord),
       .regs_df_ratio_m1 (regs_df_ratio_m1),
       .regs_df_shift    (regs_df_shift),
@@ -180,6 +215,12 @@ module tb_sdf_regs;
       .regs_cmp_hyst    (regs_cmp_hyst),
       .regs_thr_hi      (regs_thr_hi),
       .regs_thr_lo      (regs_thr_lo),
+      .regs_evf_hi_en   (regs_evf_hi_en),
+      .regs_evf_hi_w_m1 (regs_evf_hi_w_m1),
+      .regs_evf_hi_t_m1 (regs_evf_hi_t_m1),
+      .regs_evf_lo_en   (regs_evf_lo_en),
+      .regs_evf_lo_w_m1 (regs_evf_lo_w_m1),
+      .regs_evf_lo_t_m1 (regs_evf_lo_t_m1),
       .regs_timeout     (regs_timeout),
       .regs_stuck_n     (regs_stuck_n)
   );
@@ -202,6 +243,20 @@ module tb_sdf_regs;
     channel = 0;
     decode  = K_NONE;
     if (addr[1:0] != 2'b00) return K_NONE;
+    if (addr >= 12'h200 && addr < 12'h300) begin
+      channel = int'((addr - 12'h200) >> 5);
+      case (addr[4:0])
+        5'h00:   decode = K_PEND;
+        5'h04:   decode = K_EVF;
+        5'h08:   decode = K_DF_NXT;
+        5'h0C:   decode = K_OFS_NXT;
+        5'h10:   decode = K_CMP_NXT;
+        5'h14:   decode = K_THR_NXT;
+        5'h18:   decode = K_MDEC;
+        default: decode = K_NONE;
+      endcase
+      return decode;
+    end
     if (addr >= 12'h100 && addr < 12'h200) begin
       channel = int'((addr - 12'h100) >> 5);
       case (addr[4:0])
@@ -246,7 +301,7 @@ module tb_sdf_regs;
     irq_sum = '0;
     for (int c = 0; c < NCH; c++)
       irq_sum[c] = enabled[c] | enabled[8+c] | enabled[16+c] | enabled[24+c] |
-          (m_status2[c] & m_irq_en2[c]);
+          (m_status2[c] & m_irq_en2[c]) | (m_status2[16+c] & m_irq_en2[16+c]);
     irq_sum[8] = fifo_irq_cond();
   endfunction
 
@@ -272,6 +327,13 @@ module tb_sdf_regs;
       K_CMP_THR: read_value = m_cmp_thr[channel];
       K_SUP: read_value = m_sup[channel];
       K_DATA: read_value = m_data[channel];
+      K_PEND: read_value = {30'd0, m_cmp_pend[channel], m_df_pend[channel]};
+      K_EVF: read_value = m_evf[channel];
+      K_DF_NXT: read_value = n_df[channel];
+      K_OFS_NXT: read_value = n_df_ofs[channel];
+      K_CMP_NXT: read_value = n_cmp[channel];
+      K_THR_NXT: read_value = n_cmp_thr[channel];
+      K_MDEC: read_value = {16'd0, m_mdec[channel]};
       default: read_value = 32'd0;
     endcase
   endfunction
@@ -280,12 +342,25 @@ module tb_sdf_regs;
     for (int b = 0; b < 4; b++) strobe_mask[8*b+:8] = {8{strobe[b]}};
   endfunction
 
+  // locked as a whole while EN = 1; DF and CMP: their structural fields only
   function automatic bit is_locked_kind(input kind_t kind);
-    is_locked_kind = kind inside {K_CLK, K_DF, K_DF_OFS, K_CMP, K_CMP_THR, K_SUP};
+    is_locked_kind = kind inside {K_CLK, K_SUP, K_EVF};
   endfunction
 
   function automatic bit is_read_only(input kind_t kind);
-    is_read_only = kind inside {K_ID, K_FIFO_STAT, K_IRQ_SUM, K_LIVE, K_DATA};
+    is_read_only = kind inside {K_ID, K_FIFO_STAT, K_IRQ_SUM, K_LIVE, K_DATA, K_PEND, K_DF_NXT,
+                                K_OFS_NXT, K_CMP_NXT, K_THR_NXT};
+  endfunction
+
+  // the word a write merges into: the next set of a staged register
+  function automatic logic [31:0] write_base(input kind_t kind, input int channel);
+    case (kind)
+      K_DF: write_base = n_df[channel];
+      K_DF_OFS: write_base = n_df_ofs[channel];
+      K_CMP: write_base = n_cmp[channel];
+      K_CMP_THR: write_base = n_cmp_thr[channel];
+      default: write_base = read_value(kind, channel);
+    endcase
   endfunction
 
   // PSLVERR of a transfer, from the state when its setup phase ends.
@@ -311,12 +386,30 @@ module tb_sdf_regs;
       why = 3;
       return 1'b1;
     end
-    merged = (read_value(kind, channel) & ~strobe_mask(strobe)) | (wdata & strobe_mask(strobe));
+    merged = (write_base(kind, channel) & ~strobe_mask(strobe)) | (wdata & strobe_mask(strobe));
+    if (kind == K_DF && m_ctrl[channel][0] &&
+        (merged[2:0] != m_df[channel][2:0] || merged[15:8] != m_df[channel][15:8])) begin
+      why = 3;
+      return 1'b1;
+    end
+    if (kind == K_CMP && m_ctrl[channel][0] &&
+        (merged[1:0] != m_cmp[channel][1:0] || merged[12:8] != m_cmp[channel][12:8])) begin
+      why = 3;
+      return 1'b1;
+    end
     if (kind == K_DF && (merged[2:0] < 3'd1 || merged[2:0] > 3'd4 || merged[15:8] < 8'd3)) begin
       why = 4;
       return 1'b1;
     end
     if (kind == K_CMP && merged[1:0] == 2'd0) begin
+      why = 4;
+      return 1'b1;
+    end
+    if (kind == K_CLK && merged[2] && (merged[0] || merged[23:16] < 8'd8)) begin
+      why = 4;
+      return 1'b1;
+    end
+    if (kind == K_EVF && (merged[12:8] > merged[4:0] || merged[28:24] > merged[20:16])) begin
       why = 4;
       return 1'b1;
     end
@@ -338,6 +431,14 @@ module tb_sdf_regs;
       m_cmp_thr[c] = RESET_CMP_THR;
       m_sup[c] = '0;
       m_data[c] = '0;
+      n_df[c] = RESET_DF;
+      n_df_ofs[c] = '0;
+      n_cmp[c] = RESET_CMP;
+      n_cmp_thr[c] = RESET_CMP_THR;
+      m_df_pend[c] = 1'b0;
+      m_cmp_pend[c] = 1'b0;
+      m_evf[c] = '0;
+      m_mdec[c] = '0;
     end
     m_live_prev = '0;
     m_sync_prev = 1'b0;
@@ -387,7 +488,23 @@ module tb_sdf_regs;
         if (why == 4) range_error_count++;
       end
     end
-    next_irq = |(m_status & m_irq_en) || |(m_status2[7:0] & m_irq_en2[7:0]) || fifo_irq_cond();
+    next_irq = |(m_status & m_irq_en) || |(m_status2[7:0] & m_irq_en2[7:0]) ||
+        |(m_status2[23:16] & m_irq_en2[23:16]) || fifo_irq_cond();
+    // commits of pending sets, with the state before the edge: a boundary or a stopped filter
+    for (int c = 0; c < NCH; c++) begin
+      if (m_df_pend[c] && (integ_bound_q[c] || !(m_ctrl[c][0] && m_ctrl[c][1]))) begin
+        m_df[c] = n_df[c];
+        m_df_ofs[c] = n_df_ofs[c];
+        m_df_pend[c] = 1'b0;
+        commit_count++;
+      end
+      if (m_cmp_pend[c] && (cmp_bound_q[c] || !(m_ctrl[c][0] && m_ctrl[c][2]))) begin
+        m_cmp[c] = n_cmp[c];
+        m_cmp_thr[c] = n_cmp_thr[c];
+        m_cmp_pend[c] = 1'b0;
+        commit_count++;
+      end
+    end
     // hardware events
     live = live_word();
     rises = live & ~m_live_prev;
@@ -396,7 +513,7 @@ module tb_sdf_regs;
     w1c_clear = '0;
     w1c2_clear = '0;
     if (access_end && PWRITE && !tr_error) begin
-      merged = (read_value(kind, channel) & ~smask) | (PWDATA & smask);
+      merged = (write_base(kind, channel) & ~smask) | (PWDATA & smask);
       write_count++;
       case (kind)
         K_GCTRL: m_gctrl = merged & MASK_GCTRL;
@@ -408,19 +525,45 @@ module tb_sdf_regs;
         K_IRQ_EN2: m_irq_en2 = merged & MASK_IRQ_EN2;
         K_CTRL: m_ctrl[channel] = merged & MASK_CTRL;
         K_CLK: m_clk[channel] = merged & MASK_CLK;
-        K_DF: m_df[channel] = merged & MASK_DF;
-        K_DF_OFS: m_df_ofs[channel] = merged;
-        K_CMP: m_cmp[channel] = merged & MASK_CMP;
-        K_CMP_THR: m_cmp_thr[channel] = merged;
+        K_DF, K_DF_OFS: begin
+          if (kind == K_DF) n_df[channel] = merged & MASK_DF;
+          else n_df_ofs[channel] = merged;
+          if (m_ctrl[channel][0] && m_ctrl[channel][1]) begin
+            m_df_pend[channel] = 1'b1;
+            staged_count++;
+          end else begin
+            m_df[channel] = n_df[channel];
+            m_df_ofs[channel] = n_df_ofs[channel];
+          end
+        end
+        K_CMP, K_CMP_THR: begin
+          if (kind == K_CMP) n_cmp[channel] = merged & MASK_CMP;
+          else n_cmp_thr[channel] = merged;
+          if (m_ctrl[channel][0] && m_ctrl[channel][2]) begin
+            m_cmp_pend[channel] = 1'b1;
+            staged_count++;
+          end else begin
+            m_cmp[channel] = n_cmp[channel];
+            m_cmp_thr[channel] = n_cmp_thr[channel];
+          end
+        end
         K_SUP: m_sup[channel] = merged & MASK_SUP;
+        K_EVF: m_evf[channel] = merged & MASK_EVF;
+        K_MDEC: m_mdec[channel] = '0;
         default: $fatal(1, "bench: write to kind %0d without error", kind);
       endcase
     end
     if (access_end && !PWRITE) read_count++;
     m_status  = (m_status & ~w1c_clear) | rises;
-    m_status2 = (m_status2 & ~w1c2_clear) | {24'd0, fifo_drop_q};
-    sticky_set_count += $countones(rises) + $countones(fifo_drop_q);
-    if (comb_valid_q) m_data[comb_chan_q] = {15'd0, comb_sat_q, comb_data_q};
+    m_status2 = (m_status2 & ~w1c2_clear) | {8'd0, sup_mderr_q, 8'd0, fifo_drop_q};
+    sticky_set_count += $countones(rises) + $countones(fifo_drop_q) + $countones(sup_mderr_q);
+    for (int c = 0; c < NCH; c++) begin
+      if (comb_valid_q[c]) m_data[c] = {15'd0, comb_sat_q[c], comb_data_q[16*c+:16]};
+      if (sup_mderr_q[c]) begin
+        if (m_mdec[c] != 16'hFFFF) m_mdec[c]++;
+        mderr_count++;
+      end
+    end
     m_sync_pulse = sw_sync || (sync_pin_q && !m_sync_prev);
     m_sync_prev  = sync_pin_q;
     if (m_sync_pulse) sync_pulse_count++;
@@ -463,9 +606,16 @@ module tb_sdf_regs;
       check_field("regs_df_run", 256'(regs_df_run[c]), 256'(m_ctrl[c][0] & m_ctrl[c][1]));
       check_field("regs_cmp_run", 256'(regs_cmp_run[c]), 256'(m_ctrl[c][0] & m_ctrl[c][2]));
       check_field("regs_sync_en", 256'(regs_sync_en[c]), 256'(m_ctrl[c][3]));
-      check_field("regs_mode", 256'(regs_mode[c]), 256'(m_clk[c][0]));
+      check_field("regs_mode", 256'(regs_mode[2*c+:2]), 256'({m_clk[c][2], m_clk[c][0]}));
       check_field("regs_ckpol", 256'(regs_ckpol[c]), 256'(m_clk[c][1]));
       check_field("regs_sdly", 256'(regs_sdly[7*c+:7]), 256'(m_clk[c][14:8]));
+      check_field("regs_mper", 256'(regs_mper[8*c+:8]), 256'(m_clk[c][23:16]));
+      check_field("regs_evf_hi", 256'({
+                  regs_evf_hi_en[c], regs_evf_hi_t_m1[5*c+:5], regs_evf_hi_w_m1[5*c+:5]}), 256'({
+                  m_evf[c][15], m_evf[c][12:8], m_evf[c][4:0]}));
+      check_field("regs_evf_lo", 256'({
+                  regs_evf_lo_en[c], regs_evf_lo_t_m1[5*c+:5], regs_evf_lo_w_m1[5*c+:5]}), 256'({
+                  m_evf[c][31], m_evf[c][28:24], m_evf[c][20:16]}));
       check_field("regs_df_ord", 256'(regs_df_ord[3*c+:3]), 256'(m_df[c][2:0]));
       check_field("regs_df_ratio_m1", 256'(regs_df_ratio_m1[8*c+:8]), 256'(m_df[c][15:8]));
       check_field("regs_df_shift", 256'(regs_df_shift[5*c+:5]), 256'(m_df[c][20:16]));
@@ -494,11 +644,19 @@ module tb_sdf_regs;
       cmp_lo_q = '0;
       sup_loss_q = '0;
       sup_stuck_q = '0;
+      sup_mderr_q = '0;
       sync_pin_q = 1'b0;
       fifo_drop_q = '0;
-      comb_valid_q = 1'b0;
+      comb_valid_q = '0;
+      integ_bound_q = '0;
+      cmp_bound_q = '0;
       if (quiet_edges > 0) quiet_edges--;
       return;
+    end
+    for (int c = 0; c < NCH; c++) begin
+      sup_mderr_q[c]   = rand_range(1, 1000) <= drop_pct / 2;
+      integ_bound_q[c] = rand_range(1, 1000) <= 40;
+      cmp_bound_q[c]   = rand_range(1, 1000) <= 40;
     end
     for (int c = 0; c < NCH; c++) begin
       if (rand_range(1, 1000) <= live_toggle_pct) cmp_hi_q[c] = ~cmp_hi_q[c];
@@ -509,10 +667,9 @@ module tb_sdf_regs;
     fifo_drop_q = '0;
     if (rand_range(1, 1000) <= drop_pct) fifo_drop_q[rand_range(0, NCH-1)] = 1'b1;
     if (rand_range(1, 1000) <= sync_toggle_pct) sync_pin_q = ~sync_pin_q;
-    comb_valid_q = rand_range(1, 1000) <= valid_pct;
-    comb_chan_q  = SDF_CH_W'($urandom);
-    comb_data_q  = SDF_DATA_W'($urandom);
-    comb_sat_q   = 1'($urandom);
+    for (int c = 0; c < NCH; c++) comb_valid_q[c] = rand_range(1, 1000) <= valid_pct / 4;
+    comb_data_q = {4{$urandom}};
+    comb_sat_q  = 8'($urandom);
     if (rand_range(0, 15) == 0) begin
       if (rand_range(0, 1) && fifo_level_q < 16) fifo_level_q++;
       else if (fifo_level_q > 0) fifo_level_q--;
@@ -626,9 +783,13 @@ module tb_sdf_regs;
     ch_addr = 12'h100 + 12'(channel) * 12'h020 + {7'd0, offset};
   endfunction
 
+  function automatic logic [11:0] ch2_addr(input int channel, input logic [4:0] offset);
+    ch2_addr = 12'h200 + 12'(channel) * 12'h020 + {7'd0, offset};
+  endfunction
+
   // Every register's reset value, read back with literals from the tables.
   task automatic check_reset_values;
-    apb_read_expect(12'h000, 32'h5344_4601, 1'b0);
+    apb_read_expect(12'h000, 32'h5344_4602, 1'b0);
     apb_read_expect(12'h004, 32'h0, 1'b0);
     apb_read_expect(12'h008, 32'h0, 1'b0);
     apb_read_expect(12'h00C, 32'h0, 1'b0);
@@ -648,13 +809,21 @@ module tb_sdf_regs;
       apb_read_expect(ch_addr(c, 5'h14), 32'h7FFF_8000, 1'b0);
       apb_read_expect(ch_addr(c, 5'h18), 32'h0, 1'b0);
       apb_read_expect(ch_addr(c, 5'h1C), 32'h0, 1'b0);
+      apb_read_expect(ch2_addr(c, 5'h00), 32'h0, 1'b0);
+      apb_read_expect(ch2_addr(c, 5'h04), 32'h0, 1'b0);
+      apb_read_expect(ch2_addr(c, 5'h08), 32'h0003_3F03, 1'b0);
+      apb_read_expect(ch2_addr(c, 5'h0C), 32'h0, 1'b0);
+      apb_read_expect(ch2_addr(c, 5'h10), 32'h0000_0F03, 1'b0);
+      apb_read_expect(ch2_addr(c, 5'h14), 32'h7FFF_8000, 1'b0);
+      apb_read_expect(ch2_addr(c, 5'h18), 32'h0, 1'b0);
+      apb_read_expect(ch2_addr(c, 5'h1C), 32'h0, 1'b1);
     end
     // outside the map and misaligned: PSLVERR, PRDATA 0
     apb_read_expect(12'h018, 32'h0, 1'b1);
     apb_read_expect(12'h01C, 32'h0, 1'b1);
     apb_read_expect(12'h034, 32'h0, 1'b1);
     apb_read_expect(12'h0FC, 32'h0, 1'b1);
-    apb_read_expect(12'h200, 32'h0, 1'b1);
+    apb_read_expect(12'h300, 32'h0, 1'b1);
     apb_read_expect(12'hFFC, 32'h0, 1'b1);
     apb_read_expect(12'h001, 32'h0, 1'b1);
     apb_read_expect(12'h10A, 32'h0, 1'b1);
@@ -666,13 +835,19 @@ module tb_sdf_regs;
     logic [31:0] rdata;
     bit          slverr;
     // RO registers
+    hw_random = 1'b0;
+    apb_write(ch2_addr(3, 5'h18), 32'h0, 1'b0);  // MDEC: any write clears
+    hw_random = 1'b1;
     apb_write(12'h000, 32'hFFFF_FFFF, 1'b1);
     apb_write(12'h010, 32'hFFFF_FFFF, 1'b1);
     apb_write(12'h014, 32'hFFFF_FFFF, 1'b1);
     apb_write(12'h030, 32'hFFFF_FFFF, 1'b1);
     apb_write(ch_addr(5, 5'h1C), 32'hFFFF_FFFF, 1'b1);
     apb_write(12'h018, 32'h1, 1'b1);
-    apb_write(12'h200, 32'h1, 1'b1);
+    apb_write(12'h200, 32'h1, 1'b1);  // PEND, read-only
+    apb_write(12'h208, 32'h1, 1'b1);  // DF_NXT, read-only
+    apb_write(12'h21C, 32'h1, 1'b1);  // outside the map
+    apb_write(12'h300, 32'h1, 1'b1);
     apb_write(12'h006, 32'h1, 1'b1);
     // reserved bits read 0
     apb_write(12'h004, 32'hFFFF_FFFF, 1'b0);
@@ -681,9 +856,19 @@ module tb_sdf_regs;
     apb_write(12'h00C, 32'hFFFF_FFFF, 1'b0);
     apb_read_expect(12'h00C, 32'h0000_001F, 1'b0);
     apb_write(12'h02C, 32'hFFFF_FFFF, 1'b0);
-    apb_read_expect(12'h02C, 32'h0000_01FF, 1'b0);
-    apb_write(ch_addr(2, 5'h04), 32'hFFFF_FFFF, 1'b0);
-    apb_read_expect(ch_addr(2, 5'h04), 32'h0000_7F03, 1'b0);
+    apb_read_expect(12'h02C, 32'h00FF_01FF, 1'b0);
+    apb_write(ch_addr(2, 5'h04), 32'hFFFF_FFFF, 1'b1);  // MAN with MODE: refused
+    apb_write(ch_addr(2, 5'h04), 32'hFFFF_FFFE, 1'b0);
+    apb_read_expect(ch_addr(2, 5'h04), 32'h00FF_7F06, 1'b0);
+    apb_write(ch_addr(2, 5'h04), 32'h0007_0004, 1'b1);  // MAN with MPER 7: refused
+    apb_write(ch_addr(2, 5'h04), 32'h0007_0000, 1'b0);  // MPER 7 without MAN: legal
+    apb_write(ch_addr(2, 5'h04), 32'hFFFF_7F03, 1'b0);
+    apb_read_expect(ch_addr(2, 5'h04), 32'h00FF_7F03, 1'b0);
+    apb_write(ch2_addr(2, 5'h04), 32'hFFFF_FFFF, 1'b0);
+    apb_read_expect(ch2_addr(2, 5'h04), 32'h9F1F_9F1F, 1'b0);
+    apb_write(ch2_addr(2, 5'h04), 32'h0000_0100, 1'b1);  // T 2 > W 1: refused
+    apb_write(ch2_addr(2, 5'h04), 32'h0100_0000, 1'b1);
+    apb_write(ch2_addr(2, 5'h04), 32'h8000_8000, 1'b0);
     apb_write(ch_addr(2, 5'h08), 32'hFFFF_FF04, 1'b0);
     apb_read_expect(ch_addr(2, 5'h08), 32'h001F_FF04, 1'b0);
     apb_write(ch_addr(2, 5'h10), 32'hFFFF_FFFF, 1'b0);
@@ -693,13 +878,36 @@ module tb_sdf_regs;
     apb_write(ch_addr(2, 5'h00), 32'hFFFF_FFFF, 1'b0);
     apb_read_expect(ch_addr(2, 5'h00), 32'h0000_000F, 1'b0);
     apb_read_expect(12'h008, 32'h0, 1'b0);
-    // locked while EN = 1, each RW* register; CTRL itself stays writable
-    for (logic [4:0] off = 5'h04; off <= 5'h18; off += 5'h04) begin
-      apb_write(ch_addr(2, off), 32'h0001_0101, 1'b1);
-    end
+    // locked while EN = 1: CLK, SUP, EVF, the structural fields of DF and CMP; the live ones
+    // are staged (the filters run): the next set reads back at once, the set in force after
+    // the boundary; CTRL itself stays writable
+    apb_write(ch_addr(2, 5'h04), 32'h0001_0101, 1'b1);
+    apb_write(ch_addr(2, 5'h18), 32'h0001_0101, 1'b1);
+    apb_write(ch2_addr(2, 5'h04), 32'h0000_0000, 1'b1);
+    apb_write(ch_addr(2, 5'h08), 32'h0001_0101, 1'b1);
+    apb_write(ch_addr(2, 5'h10), 32'h0001_0101, 1'b1);
+    hw_random = 1'b0;
+    integ_bound_q = '0;
+    cmp_bound_q = '0;
+    apb_write(ch_addr(2, 5'h08), 32'h0005_FF04, 1'b0);  // SHIFT 5, structure as in force
+    apb_write(ch_addr(2, 5'h0C), 32'h0000_1234, 1'b0);
+    apb_read_expect(ch_addr(2, 5'h08), 32'h001F_FF04, 1'b0);
+    apb_read_expect(ch2_addr(2, 5'h08), 32'h0005_FF04, 1'b0);
+    apb_read_expect(ch2_addr(2, 5'h0C), 32'h0000_1234, 1'b0);
+    apb_read_expect(ch2_addr(2, 5'h00), 32'h0000_0001, 1'b0);
+    integ_bound_q[2] = 1'b1;  // the boundary commits the whole set
+    step();
+    integ_bound_q[2] = 1'b0;
+    apb_read_expect(ch_addr(2, 5'h08), 32'h0005_FF04, 1'b0);
+    apb_read_expect(ch_addr(2, 5'h0C), 32'h0000_1234, 1'b0);
+    apb_read_expect(ch2_addr(2, 5'h00), 32'h0000_0000, 1'b0);
+    apb_write(ch_addr(2, 5'h14), 32'h0010_FFF0, 1'b0);  // staged; the stop commits it
+    apb_read_expect(ch2_addr(2, 5'h00), 32'h0000_0002, 1'b0);
+    hw_random = 1'b1;
     apb_write(ch_addr(2, 5'h00), 32'h0000_000E, 1'b0);
     apb_write(ch_addr(2, 5'h08), 32'h0000_0301, 1'b0);
     apb_read_expect(ch_addr(2, 5'h08), 32'h0000_0301, 1'b0);
+    apb_read_expect(ch_addr(2, 5'h14), 32'h0010_FFF0, 1'b0);
     // range: DF.ORD 0, 5, 6, 7; RATIO_M1 0, 1, 2; CMP.ORD 0; the limits themselves are legal
     apb_write(ch_addr(4, 5'h08), 32'h0000_3F00, 1'b1);
     apb_write(ch_addr(4, 5'h08), 32'h0000_3F05, 1'b1);
@@ -823,7 +1031,8 @@ module tb_sdf_regs;
     write = rand_range(0, 1);
     wdata = $urandom;
     if (pick < 12) addr = ch_addr(channel, 5'h00);
-    else if (pick < 42) addr = ch_addr(channel, 5'(4 * rand_range(0, 7)));
+    else if (pick < 30) addr = ch_addr(channel, 5'(4 * rand_range(0, 7)));
+    else if (pick < 42) addr = ch2_addr(channel, 5'(4 * rand_range(0, 7)));
     else if (pick < 62) addr = 12'(4 * rand_range(0, 12));
     else if (pick < 72) begin
       // clear status, so that the sticky bits and the interrupt keep moving
@@ -853,13 +1062,24 @@ module tb_sdf_regs;
         ))};
       else wdata[1:0] = 2'd0;
     end else if (pick < 95)
-      addr = rand_range(0, 1) ? 12'(4 * rand_range(13, 63)) : 12'(4 * rand_range(128, 1023));
+      addr = rand_range(0, 1) ? 12'(4 * rand_range(13, 63)) : 12'(4 * rand_range(192, 1023));
     else addr = 12'($urandom) | 12'(rand_range(1, 3));
     // half the other DF and CMP writes legal; CTRL writes mostly with EN 0
-    if (pick < 42 && addr[4:0] == 5'h08 && rand_range(0, 1))
-      wdata = {wdata[31:16], 8'(rand_range(3, 255)), 5'd0, 3'(rand_range(1, 4))};
-    if (pick < 42 && addr[4:0] == 5'h10 && rand_range(0, 1)) wdata[1:0] = 2'(rand_range(1, 3));
-    if (pick < 42 && addr[4:0] == 5'h00 && rand_range(0, 2) != 0) wdata[0] = rand_range(0, 2) == 0;
+    // DF and CMP: often with the structure in force (a live write), else random legal fields
+    if (pick < 42 && addr[8] && addr[4:0] == 5'h08) begin
+      if (rand_range(0, 1)) wdata = {wdata[31:16], m_df[channel][15:0]};
+      else if (rand_range(0, 1))
+        wdata = {wdata[31:16], 8'(rand_range(3, 255)), 5'd0, 3'(rand_range(1, 4))};
+    end
+    if (pick < 42 && addr[8] && addr[4:0] == 5'h10) begin
+      if (rand_range(0, 1)) wdata = {wdata[31:16], m_cmp[channel][15:0]};
+      else if (rand_range(0, 1)) wdata[1:0] = 2'(rand_range(1, 3));
+    end
+    if (pick < 42 && addr[8] && addr[4:0] == 5'h04 && rand_range(0, 1)) wdata[2] = 1'b0;
+    if (pick < 42 && addr[9] && addr[4:0] == 5'h04 && rand_range(0, 1))
+      wdata = {3'd0, wdata[28:16] & 13'h1F1F, 3'd0, 3'd0, wdata[4:0], wdata[4:0]} & 32'hFF1F_FF1F;
+    if (pick < 42 && addr[8] && addr[4:0] == 5'h00 && rand_range(0, 2) != 0)
+      wdata[0] = rand_range(0, 2) == 0;
     strobe = rand_range(0, 1) ? 4'hF : 4'($urandom);
     // a read's strobes are 0 in APB4, and ignored here when they are not
     if (!write) strobe = rand_range(0, 4) == 0 ? 4'($urandom) : 4'h0;
@@ -900,12 +1120,17 @@ module tb_sdf_regs;
     cmp_lo_q = '0;
     sup_loss_q = '0;
     sup_stuck_q = '0;
+    sup_mderr_q = '0;
     fifo_drop_q = '0;
     fifo_level_q = '0;
-    comb_valid_q = 1'b0;
-    comb_chan_q = '0;
+    comb_valid_q = '0;
     comb_data_q = '0;
-    comb_sat_q = 1'b0;
+    comb_sat_q = '0;
+    integ_bound_q = '0;
+    cmp_bound_q = '0;
+    staged_count = 0;
+    commit_count = 0;
+    mderr_count = 0;
     rst_n = 1'b1;
     started = 1'b0;
     hw_random = 1'b1;
@@ -949,12 +1174,23 @@ module tb_sdf_regs;
     cmp_lo_q = '0;
     sup_loss_q = '0;
     sup_stuck_q = '0;
+    sup_mderr_q = '0;
     fifo_drop_q = '0;
-    comb_valid_q = 1'b0;
+    comb_valid_q = '0;
+    integ_bound_q = '0;
+    cmp_bound_q = '0;
     sync_pin_q = 1'b0;
     idle(3, 1'b1);
     check_reset_values();
 
+    if (staged_count < 300 || commit_count < 300 || mderr_count < 200)
+      $fatal(
+          1,
+          "too little 1.1 activity: staged %0d commits %0d decode errors %0d",
+          staged_count,
+          commit_count,
+          mderr_count
+      );
     if (lock_error_count < 500 || range_error_count < 500 || sync_pulse_count < 500 ||
         irq_rise_count < 200 || sticky_set_count < 5000)
       $fatal(
@@ -969,8 +1205,9 @@ module tb_sdf_regs;
     $display("sdf_regs: locked=%0d range=%0d sticky_sets=%0d sync_pulses=%0d irq_rises=%0d",
              lock_error_count, range_error_count, sticky_set_count, sync_pulse_count,
              irq_rise_count);
-    $display("TEST PASSED: sdf_regs checks=%0d reads=%0d writes=%0d errors=%0d", check_count,
-             read_count, write_count, error_count);
+    $display(
+        "TEST PASSED: sdf_regs checks=%0d reads=%0d writes=%0d errors=%0d staged=%0d commits=%0d",
+        check_count, read_count, write_count, error_count, staged_count, commit_count);
     $finish;
   end
 
