@@ -6,7 +6,7 @@ mode prove
 depth 3
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -I . sdf_regs_props.sv sdf_regs_model.sv sdf_regs.v --top sdf_regs_props

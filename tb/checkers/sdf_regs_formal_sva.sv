@@ -16,16 +16,18 @@ module sdf_regs_formal_sva (
     input logic         PREADY,
     input logic         PSLVERR,
     input logic         sync_pin_q,
-    input logic [  7:0] cmp_hi_q,
-    input logic [  7:0] cmp_lo_q,
+    input logic [  7:0] evf_hi,
+    input logic [  7:0] evf_lo,
     input logic [  7:0] sup_loss_q,
     input logic [  7:0] sup_stuck_q,
+    input logic [  7:0] sup_mderr_q,
     input logic [  7:0] fifo_drop_q,
     input logic [  4:0] fifo_level_q,
-    input logic         comb_valid_q,
-    input logic [  2:0] comb_chan_q,
-    input logic [ 15:0] comb_data_q,
-    input logic         comb_sat_q,
+    input logic [  7:0] comb_valid_q,
+    input logic [127:0] comb_data_q,
+    input logic [  7:0] comb_sat_q,
+    input logic [  7:0] integ_bound_q,
+    input logic [  7:0] cmp_bound_q,
     input logic         regs_irq_q,
     input logic         regs_mclk_en,
     input logic [  5:0] regs_mclk_div,
@@ -34,9 +36,10 @@ module sdf_regs_formal_sva (
     input logic [  7:0] regs_cmp_run,
     input logic [  7:0] regs_sync_en,
     input logic         regs_sync_pulse,
-    input logic [  7:0] regs_mode,
+    input logic [ 15:0] regs_mode,
     input logic [  7:0] regs_ckpol,
     input logic [ 55:0] regs_sdly,
+    input logic [ 63:0] regs_mper,
     input logic [ 23:0] regs_df_ord,
     input logic [ 63:0] regs_df_ratio_m1,
     input logic [ 39:0] regs_df_shift,
@@ -46,21 +49,30 @@ module sdf_regs_formal_sva (
     input logic [127:0] regs_cmp_hyst,
     input logic [127:0] regs_thr_hi,
     input logic [127:0] regs_thr_lo,
+    input logic [  7:0] regs_evf_hi_en,
+    input logic [ 39:0] regs_evf_hi_w_m1,
+    input logic [ 39:0] regs_evf_hi_t_m1,
+    input logic [  7:0] regs_evf_lo_en,
+    input logic [ 39:0] regs_evf_lo_w_m1,
+    input logic [ 39:0] regs_evf_lo_t_m1,
     input logic [127:0] regs_timeout,
     input logic [ 63:0] regs_stuck_n,
     // state inside sdf_regs
     input logic [ 31:0] regs_status_q,
-    input logic [  7:0] regs_status2_q,
+    input logic [  7:0] regs_status2_ovf_q,
+    input logic [  7:0] regs_status2_mderr_q,
     input logic [ 31:0] regs_irq_en_q,
     input logic [  8:0] regs_irq_en2_q,
+    input logic [  7:0] regs_irq_en2_mderr_q,
     input logic [  4:0] regs_fifo_thr_q,
     input logic [  7:0] regs_df_en_q,
     input logic [  7:0] regs_cmp_en_q
 );
   `include "sdf_defs.vh"
 
-  localparam integer SET_W = 1127;  // all settings outputs
-  localparam integer LOCK_W = 136;  // the locked settings of one channel
+  localparam integer SET_W = 1375;  // all settings outputs
+  localparam integer LOCK_W = 78;  // the settings of one channel that CTRL.EN locks
+  localparam integer FIXED_W = SET_W - 40 - 256 - 3 * 128;  // settings only a write changes
 
   // ------------------------------------------------------------ register model (section 9)
   logic             rm_err;
@@ -68,7 +80,7 @@ module sdf_regs_formal_sva (
   logic [     31:0] rm_rd_word;
   logic [SET_W-1:0] rm_settings;
   logic [     31:0] rm_status;
-  logic [      7:0] rm_status2;
+  logic [     15:0] rm_status2;
   logic [     31:0] rm_live_rise;
   logic             rm_irq_next;
   logic             rm_sync_next;
@@ -80,9 +92,15 @@ module sdf_regs_formal_sva (
   logic [      7:0] rm_sat;
   logic [     31:0] rm_irq_en;
   logic [      8:0] rm_irq_en2;
+  logic [      7:0] rm_irq_en2_mderr;
   logic [      4:0] rm_fifo_thr;
   logic [     31:0] rm_live_prev;
   logic             rm_pin_prev;
+  logic [      7:0] rm_df_pend;
+  logic [      7:0] rm_cmp_pend;
+  logic [    295:0] rm_df_nxt;
+  logic [    383:0] rm_cmp_nxt;
+  logic [    127:0] rm_mdec;
   logic             rm_clean;
   // verilator lint_on UNUSEDSIGNAL
 
@@ -104,6 +122,7 @@ module sdf_regs_formal_sva (
     regs_mode,
     regs_ckpol,
     regs_sdly,
+    regs_mper,
     regs_df_ord,
     regs_df_ratio_m1,
     regs_df_shift,
@@ -113,26 +132,61 @@ module sdf_regs_formal_sva (
     regs_cmp_hyst,
     regs_thr_hi,
     regs_thr_lo,
+    regs_evf_hi_en,
+    regs_evf_hi_w_m1,
+    regs_evf_hi_t_m1,
+    regs_evf_lo_en,
+    regs_evf_lo_w_m1,
+    regs_evf_lo_t_m1,
     regs_timeout,
     regs_stuck_n
   };
+  logic [FIXED_W-1:0] fixed_set;
+  assign fixed_set = {
+    regs_mclk_en,
+    regs_mclk_div,
+    regs_ch_en,
+    regs_df_run,
+    regs_cmp_run,
+    regs_sync_en,
+    regs_mode,
+    regs_ckpol,
+    regs_sdly,
+    regs_mper,
+    regs_df_ord,
+    regs_df_ratio_m1,
+    regs_cmp_ord,
+    regs_cmp_ratio_m1,
+    regs_evf_hi_en,
+    regs_evf_hi_w_m1,
+    regs_evf_hi_t_m1,
+    regs_evf_lo_en,
+    regs_evf_lo_w_m1,
+    regs_evf_lo_t_m1,
+    regs_timeout,
+    regs_stuck_n
+  };
+  logic [15:0] regs_status2_q;
+  assign regs_status2_q = {regs_status2_mderr_q, regs_status2_ovf_q};
 
   logic [7:0][LOCK_W-1:0] ch_locked;
   always_comb begin
     for (int c = 0; c < 8; c++) begin
       ch_locked[c] = {
-        regs_mode[c],
+        regs_mode[c*2+:2],
         regs_ckpol[c],
         regs_sdly[c*7+:7],
+        regs_mper[c*8+:8],
         regs_df_ord[c*3+:3],
         regs_df_ratio_m1[c*8+:8],
-        regs_df_shift[c*5+:5],
-        regs_df_ofs[c*32+:32],
         regs_cmp_ord[c*2+:2],
         regs_cmp_ratio_m1[c*5+:5],
-        regs_cmp_hyst[c*16+:16],
-        regs_thr_hi[c*16+:16],
-        regs_thr_lo[c*16+:16],
+        regs_evf_hi_en[c],
+        regs_evf_hi_w_m1[c*5+:5],
+        regs_evf_hi_t_m1[c*5+:5],
+        regs_evf_lo_en[c],
+        regs_evf_lo_w_m1[c*5+:5],
+        regs_evf_lo_t_m1[c*5+:5],
         regs_timeout[c*16+:16],
         regs_stuck_n[c*8+:8]
       };
@@ -140,9 +194,16 @@ module sdf_regs_formal_sva (
   end
 
   logic [51:0] transfer;
-  logic [61:0] wstate;
+  logic [69:0] wstate;
   assign transfer = {PADDR, PWRITE, PWDATA, PSTRB, PPROT};
-  assign wstate   = {regs_irq_en_q, regs_irq_en2_q, regs_fifo_thr_q, regs_df_en_q, regs_cmp_en_q};
+  assign wstate = {
+    regs_irq_en_q,
+    regs_irq_en2_q,
+    regs_irq_en2_mderr_q,
+    regs_fifo_thr_q,
+    regs_df_en_q,
+    regs_cmp_en_q
+  };
 
   // ------------------------------------------------------------ environment assumptions
   // APB4 master: the access cycle follows its setup cycle with the same transfer, and only it.
@@ -177,17 +238,18 @@ module sdf_regs_formal_sva (
       rm_rd_word
   )))
   else $fatal(1, "sdf_regs: PRDATA %h at %h, model %h", PRDATA, PADDR, $past(rm_rd_word));
-  // R5 A transfer with PSLVERR changes no register and clears no status bit.
+  // R5 A transfer with PSLVERR changes no register (the sets in force move only by a commit)
+  // and clears no status bit.
   a_err_no_change :
-  assert property (@(posedge clk) disable iff (!rst_n) access && PSLVERR |=> (settings == $past(
-      settings
+  assert property (@(posedge clk) disable iff (!rst_n) access && PSLVERR |=> (fixed_set == $past(
+      fixed_set
   )) && (wstate == $past(
       wstate
   )) && (($past(
       regs_status_q
   ) & ~regs_status_q) == 32'd0) && (($past(
       regs_status2_q
-  ) & ~regs_status2_q) == 8'd0))
+  ) & ~regs_status2_q) == 16'd0))
   else $fatal(1, "sdf_regs: state changed by a transfer with PSLVERR");
   // R6 Settings outputs follow the register model.
   a_settings :
@@ -217,8 +279,8 @@ module sdf_regs_formal_sva (
   )) == 32'd0) && (((regs_status2_q & ~$past(
       regs_status2_q
   )) & ~$past(
-      fifo_drop_q
-  )) == 8'd0))
+      {sup_mderr_q, fifo_drop_q}
+  )) == 16'd0))
   else $fatal(1, "sdf_regs: sticky bit set without its live flag");
   // R10 sdf_irq and the sync event are flops one edge behind their conditions.
   a_irq_sync :
@@ -243,7 +305,7 @@ module sdf_regs_formal_sva (
         )
     );
 
-  // R7 A channel's CLK, DF, DF_OFS, CMP, CMP_THR and SUP do not change while its EN is 1.
+  // R7 A channel's CLK, SUP, EVF and the structure of DF and CMP do not change while its EN is 1.
   for (genvar c = 0; c < 8; c++) begin : g_lock
     a_locked :
     assert property (@(posedge clk) disable iff (!rst_n) regs_ch_en[c] |=> $stable(ch_locked[c]))

@@ -1,7 +1,8 @@
 // Random-stimulus run of the sdf_regs formal-property twins (sdf_regs_formal_sva, bound): an
 // APB4 master with legal and illegal transfers (unmapped, misaligned, read-only, locked,
-// out-of-range fields, partial strobes), back to back or with gaps, status sources toggling
-// at random, drop pulses, samples and sync edges, reset in the middle of transfers.
+// out-of-range fields, partial strobes, both channel blocks, staged live writes), back to back
+// or with gaps, status sources toggling at random, drop pulses, decode-error events, samples of
+// eight channels, boundaries and sync edges, reset in the middle of transfers.
 module tb_sdf_formal_sva_regs;
   `include "sdf_defs.vh"
 
@@ -21,16 +22,18 @@ module tb_sdf_formal_sva_regs;
   logic         PREADY;
   logic         PSLVERR;
   logic         sync_pin_q;
-  logic [  7:0] cmp_hi_q;
-  logic [  7:0] cmp_lo_q;
+  logic [  7:0] evf_hi;
+  logic [  7:0] evf_lo;
   logic [  7:0] sup_loss_q;
   logic [  7:0] sup_stuck_q;
+  logic [  7:0] sup_mderr_q;
   logic [  7:0] fifo_drop_q;
   logic [  4:0] fifo_level_q;
-  logic         comb_valid_q;
-  logic [  2:0] comb_chan_q;
-  logic [ 15:0] comb_data_q;
-  logic         comb_sat_q;
+  logic [  7:0] comb_valid_q;
+  logic [127:0] comb_data_q;
+  logic [  7:0] comb_sat_q;
+  logic [  7:0] integ_bound_q;
+  logic [  7:0] cmp_bound_q;
   logic         regs_irq_q;
   logic         regs_mclk_en;
   logic [  5:0] regs_mclk_div;
@@ -39,9 +42,10 @@ module tb_sdf_formal_sva_regs;
   logic [  7:0] regs_cmp_run;
   logic [  7:0] regs_sync_en;
   logic         regs_sync_pulse;
-  logic [  7:0] regs_mode;
+  logic [ 15:0] regs_mode;
   logic [  7:0] regs_ckpol;
   logic [ 55:0] regs_sdly;
+  logic [ 63:0] regs_mper;
   logic [ 23:0] regs_df_ord;
   logic [ 63:0] regs_df_ratio_m1;
   logic [ 39:0] regs_df_shift;
@@ -51,6 +55,12 @@ module tb_sdf_formal_sva_regs;
   logic [127:0] regs_cmp_hyst;
   logic [127:0] regs_thr_hi;
   logic [127:0] regs_thr_lo;
+  logic [  7:0] regs_evf_hi_en;
+  logic [ 39:0] regs_evf_hi_w_m1;
+  logic [ 39:0] regs_evf_hi_t_m1;
+  logic [  7:0] regs_evf_lo_en;
+  logic [ 39:0] regs_evf_lo_w_m1;
+  logic [ 39:0] regs_evf_lo_t_m1;
   logic [127:0] regs_timeout;
   logic [ 63:0] regs_stuck_n;
 
@@ -82,8 +92,12 @@ module tb_sdf_formal_sva_regs;
   always @(posedge clk) begin
     #1;
     for (int c = 0; c < 8; c++) begin
-      if ($urandom_range(999) < live_pm) cmp_hi_q[c] <= !cmp_hi_q[c];
-      if ($urandom_range(999) < live_pm) cmp_lo_q[c] <= !cmp_lo_q[c];
+      if ($urandom_range(999) < live_pm) evf_hi[c] <= !evf_hi[c];
+      if ($urandom_range(999) < live_pm) evf_lo[c] <= !evf_lo[c];
+      sup_mderr_q[c]   <= ($urandom_range(199) == 0);
+      integ_bound_q[c] <= ($urandom_range(19) == 0);
+      cmp_bound_q[c]   <= ($urandom_range(19) == 0);
+      comb_valid_q[c]  <= ($urandom_range(15) == 0);
       if ($urandom_range(999) < live_pm) sup_loss_q[c] <= !sup_loss_q[c];
       if ($urandom_range(999) < live_pm) sup_stuck_q[c] <= !sup_stuck_q[c];
     end
@@ -92,24 +106,24 @@ module tb_sdf_formal_sva_regs;
       if ((fifo_level_q < 5'd16) && ($urandom_range(1) == 1)) fifo_level_q <= fifo_level_q + 5'd1;
       else if (fifo_level_q > 5'd0) fifo_level_q <= fifo_level_q - 5'd1;
     end
-    comb_valid_q <= ($urandom_range(3) == 0);
-    comb_chan_q  <= 3'($urandom);
-    comb_data_q  <= 16'($urandom);
-    comb_sat_q   <= ($urandom_range(9) == 0);
+    comb_data_q <= {4{$urandom}};
+    comb_sat_q  <= 8'($urandom);
     if ($urandom_range(99) < 2) sync_pin_q <= !sync_pin_q;
   end
 
   task automatic sources_reset();
-    cmp_hi_q = 8'd0;
-    cmp_lo_q = 8'd0;
+    evf_hi = 8'd0;
+    evf_lo = 8'd0;
     sup_loss_q = 8'd0;
     sup_stuck_q = 8'd0;
+    sup_mderr_q = 8'd0;
     fifo_drop_q = 8'd0;
     fifo_level_q = 5'd0;
-    comb_valid_q = 1'b0;
-    comb_chan_q = 3'd0;
-    comb_data_q = 16'd0;
-    comb_sat_q = 1'b0;
+    comb_valid_q = 8'd0;
+    comb_data_q = 128'd0;
+    comb_sat_q = 8'd0;
+    integ_bound_q = 8'd0;
+    cmp_bound_q = 8'd0;
     sync_pin_q = 1'b0;
   endtask
 
@@ -143,8 +157,10 @@ module tb_sdf_formal_sva_regs;
   function automatic logic [11:0] pick_addr();
     int unsigned kind;
     kind = $urandom_range(99);
-    if (kind < 55)
+    if (kind < 40)
       return SDF_A_CH_BASE + 12'(SDF_A_CH_STRIDE * $urandom_range(7)) + 12'(4 * $urandom_range(7));
+    if (kind < 55)
+      return SDF_A_CH2_BASE + 12'(SDF_A_CH_STRIDE * $urandom_range(7)) + 12'(4 * $urandom_range(7));
     if (kind < 85) return GLOBALS[$urandom_range(NGLOBAL-1)];
     if (kind < 93) begin
       // outside the map: 0x018, 0x01C, 0x034 .. 0x0FC, 0x200 .. 0xFFC
@@ -153,7 +169,7 @@ module tb_sdf_formal_sva_regs;
       ))
         0: return ($urandom_range(1) == 1) ? 12'h018 : 12'h01C;
         1: return 12'(4 * $urandom_range(63, 13));
-        default: return 12'(4 * $urandom_range(1023, 128));
+        default: return 12'(4 * $urandom_range(1023, 192));
       endcase
     end
     // misaligned, in and outside the map
@@ -168,12 +184,21 @@ module tb_sdf_formal_sva_regs;
       case (addr[4:0])
         SDF_O_CTRL: data[3:0] = 4'($urandom);
         SDF_O_DF: begin
-          if ($urandom_range(9) < 7) begin
+          if ($urandom_range(9) < 4) begin  // structure as in force: a live write
+            data[15:0] = {regs_df_ratio_m1[8*addr[7:5]+:8], 5'd0, regs_df_ord[3*addr[7:5]+:3]};
+          end else if ($urandom_range(9) < 7) begin
             data[2:0]  = 3'($urandom_range(4, 1));
             data[15:8] = 8'($urandom_range(255, 3));
           end
         end
-        SDF_O_CMP: if ($urandom_range(9) < 8) data[1:0] = 2'($urandom_range(3, 1));
+        SDF_O_CMP: begin
+          if ($urandom_range(9) < 4) begin
+            data[15:0] = {
+              3'd0, regs_cmp_ratio_m1[5*addr[7:5]+:5], 6'd0, regs_cmp_ord[2*addr[7:5]+:2]
+            };
+          end else if ($urandom_range(9) < 8) data[1:0] = 2'($urandom_range(3, 1));
+        end
+        SDF_O_CLK: if ($urandom_range(1) == 1) data[2] = 1'b0;
         default: ;
       endcase
     end
@@ -245,7 +270,7 @@ module tb_sdf_formal_sva_regs;
     gap_pct = 0;
     live_pm = 20;
     transfer(SDF_A_IRQ_EN, 1'b1, 32'hFFFF_FFFF, 4'hF);
-    transfer(SDF_A_IRQ_EN2, 1'b1, 32'h0000_01FF, 4'hF);
+    transfer(SDF_A_IRQ_EN2, 1'b1, 32'h00FF_01FF, 4'hF);
     transfer(SDF_A_FIFO_CTRL, 1'b1, 32'd8, 4'hF);
     repeat (200) begin
       transfer(SDF_A_STATUS, 1'b1, $urandom, 4'($urandom));
