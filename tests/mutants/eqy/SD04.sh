@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Equivalence of mutant SD04 (reset value of the sdf_cmp comb registers): the original and the
-# mutant sdf_cmp side by side on the same inputs from reset, flags equal in every cycle; proved
+# mutant sdf_cmp side by side on the same inputs from reset, every output (flags, compare
+# boundary, decisions) equal in every cycle; proved
 # by k-induction with the lemma that every register agrees except a comb register whose valid
 # bit is 0 (it is read only with it). Usage: SD04.sh <repository> <mutant copy>.
 set -eu
@@ -25,14 +26,20 @@ module sdf_cmp_equiv (
     input logic        cap_valid_q,
     input logic        cap_bit_q
 );
-  logic [1:0] flags_gold;
-  logic [1:0] flags_mut;
+  logic [7:0] flags_gold;
+  logic [7:0] flags_mut;
   sdf_cmp u_gold (
       .clk, .rst_n, .regs_run, .regs_ord, .regs_ratio_m1, .regs_thr_hi, .regs_thr_lo,
-      .regs_hyst, .cap_valid_q, .cap_bit_q, .cmp_hi_q(flags_gold[1]), .cmp_lo_q(flags_gold[0]));
+      .regs_hyst, .cap_valid_q, .cap_bit_q, .cmp_hi_q(flags_gold[1]), .cmp_lo_q(flags_gold[0]),
+      .cmp_bound_q(flags_gold[2]), .cmp_dec_q(flags_gold[3]), .cmp_hi_over_q(flags_gold[4]),
+      .cmp_hi_under_q(flags_gold[5]), .cmp_lo_over_q(flags_gold[6]),
+      .cmp_lo_under_q(flags_gold[7]));
   sdf_cmp_mut u_mut (
       .clk, .rst_n, .regs_run, .regs_ord, .regs_ratio_m1, .regs_thr_hi, .regs_thr_lo,
-      .regs_hyst, .cap_valid_q, .cap_bit_q, .cmp_hi_q(flags_mut[1]), .cmp_lo_q(flags_mut[0]));
+      .regs_hyst, .cap_valid_q, .cap_bit_q, .cmp_hi_q(flags_mut[1]), .cmp_lo_q(flags_mut[0]),
+      .cmp_bound_q(flags_mut[2]), .cmp_dec_q(flags_mut[3]), .cmp_hi_over_q(flags_mut[4]),
+      .cmp_hi_under_q(flags_mut[5]), .cmp_lo_over_q(flags_mut[6]),
+      .cmp_lo_under_q(flags_mut[7]));
   logic past_valid;
   initial past_valid = 1'b0;
   always_ff @(posedge clk) past_valid <= 1'b1;
