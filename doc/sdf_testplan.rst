@@ -281,6 +281,33 @@ first-flop lags of the metastability model (``meta_holds``). The
 bench's closing lines give the PSLVERR count by cause; ``apb_illegal`` fails unless every cause
 occurred (over 1,000 outside the map, 80 read-only, 24 locked, 14 range).
 
+Functional cover points (release 1.1), cover properties of ``sdf_top_cover``
+(``tb/sdf/top/tb_sdf_top_cover.sv``, bound in the Verilator build); ``make coverage`` fails
+when one is never hit in the top tests:
+
+==============================  ==============================================  =================
+cover point                     event                                           tests
+==============================  ==============================================  =================
+``c_req_age0``                  a request served in its first cycle (age 0)     every test
+``c_req_age7``                  a request served after the full wait (age 7)    thru8, rand*
+``c_fifo_two_writes``           two or more FIFO writes at one edge             thru8, man8, rand*
+``c_fifo_four_writes``          four or more FIFO writes at one edge            thru8, man8
+``c_fifo_drop_two``             two or more samples dropped at one edge         fifo_ovf
+``c_df_commit_bound``           a staged offset set committed at a boundary     live_upd, rand*
+``c_df_commit_stop``            a staged offset set committed at a stop         live_upd
+``c_cmp_commit_bound``          a staged threshold set committed at a compare   live_upd, rand*
+                                edge
+``c_cmp_commit_stop``           a staged threshold set committed at a stop      live_upd
+``c_evf_hi_vote_set``           HI set by a vote                                evf, rand*
+``c_evf_lo_vote_set``           LO set by a vote                                evf, rand*
+``c_evf_hi_vote_clear``         HI cleared by a vote while running              evf, rand*
+``c_evf_bypass_set``            HI set in bypass                                cmp_hyst, evf
+``c_man_bit``                   a Manchester bit decoded                        man8, man_err
+``c_man_two_bits``            two or more channels decode a bit at one edge   man8
+``c_man_error``                 a decode error                                  man_err, rand*
+``c_meta_hold``                 the metastability model holds a first flop      rand*
+==============================  ==============================================  =================
+
 6. Checking the checks
 ======================
 

@@ -3,13 +3,16 @@
 # Verilator top tests of tb/sdf/top/tests.txt run in builds with line and user coverage; a run
 # counts only when it passes (bench and scoreboard). verilator_coverage merges the data and
 # tb/coverage_report.py measures the line and branch points of rtl/sdf/*.v against COV_GOAL,
-# with the exclusions of tb/sdf/coverage_exclusions.txt. Output: build/coverage/sdf/.
+# with the exclusions of tb/sdf/coverage_exclusions.txt, and the functional cover points of
+# doc/sdf_testplan.rst (cover properties of sdf_top_cover, each hit at least once in the top
+# tests). Output: build/coverage/sdf/.
 
 SDF_COV_DIR       := $(COV_DIR)/sdf
 SDF_COV_RTL       := $(wildcard rtl/sdf/*.v)
 SDF_COV_EXCL      := tb/sdf/coverage_exclusions.txt
+SDF_COV_TESTPLAN  := doc/sdf_testplan.rst
 SDF_COV_UNITS     := $(SDF_UNIT_TESTS)
-SDF_COV_INPUTS    := $(SDF_COV_EXCL) $(COV_REPORT) $(SDF_LIST) $(SDF_FILELIST) $(SDF_COV_RTL) \
+SDF_COV_INPUTS    := $(SDF_COV_EXCL) $(SDF_COV_TESTPLAN) $(COV_REPORT) $(SDF_LIST) $(SDF_FILELIST) $(SDF_COV_RTL) \
                      $(foreach u,$(SDF_COV_UNITS),tb/sdf/unit/$(u)/files.f)
 SDF_COV_UNIT_DATS := $(foreach u,$(SDF_COV_UNITS),$(foreach s,$(UNIT_SEEDS),\
                        $(SDF_COV_DIR)/dat/unit-$(u)-s$(s).dat))
@@ -114,5 +117,6 @@ coverage-sdf-report: coverage-sdf-inputs
 	    || { cat $(SDF_COV_DIR)/annotate.log; exit 1; }
 	@$(PYTHON) $(COV_REPORT) --dat $(SDF_COV_DIR)/merged.dat --exclusions $(SDF_COV_EXCL) \
 	    --goal $(COV_GOAL) --uncovered $(SDF_COV_DIR)/uncovered.txt --rtl $(SDF_COV_RTL) \
+	    --testplan $(SDF_COV_TESTPLAN) --cover-module sdf_top_cover \
 	    | tee $(SDF_COV_DIR)/report.txt; exit $${PIPESTATUS[0]}
 	@echo "coverage-sdf: PASS (report $(SDF_COV_DIR)/report.txt)"

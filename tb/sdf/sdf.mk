@@ -12,7 +12,7 @@ SDF_TB_FILES   := tb/sdf/top/sdf_tb_src.sv tb/sdf/top/sdf_tb_cap.sv tb/sdf/top/s
 SDF_TB_DEPS    := $(SDF_TB_FILES) tb/sdf/top/tb_sdf_scenarios.svh tb/sdf/sdf.mk
 SDF_SVA_FILES  := tb/checkers/sdf_apb_chk.sv tb/checkers/sdf_stream_chk.sv \
                   tb/checkers/sdf_fifo_chk.sv tb/checkers/sdf_comb_chk.sv \
-                  tb/sdf/top/tb_sdf_top_sva.sv
+                  tb/sdf/top/tb_sdf_top_cover.sv tb/sdf/top/tb_sdf_top_sva.sv
 SDF_VL_FLAGS   := --binary --timing --assert -j $(SDF_JOBS) --x-assign unique --x-initial unique \
                   -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM \
                   --timescale 1ns/1ps

@@ -50,3 +50,44 @@ bind sdf_integ sdf_comb_chk u_comb_chk (
     .integ_snap_q  (integ_snap_q),
     .integ_newest_q(integ_newest_q)
 );
+
+// Functional cover points of the test plan (Verilator only).
+bind sdf_top sdf_top_cover u_cover (
+    .clk(clk),
+    .rsync_rst_n(rsync_rst_n),
+    .comb_valid_q(comb_valid_q),
+    .comb_ack(comb_ack),
+    .integ_age_q(integ_age_q),
+    .integ_bound_q(integ_bound_q),
+    .cmp_bound_q(cmp_bound_q),
+    .regs_df_run(regs_df_run),
+    .regs_cmp_run(regs_cmp_run),
+    .df_pend({
+      u_regs.g_ch[7].regs_df_pend_q,
+      u_regs.g_ch[6].regs_df_pend_q,
+      u_regs.g_ch[5].regs_df_pend_q,
+      u_regs.g_ch[4].regs_df_pend_q,
+      u_regs.g_ch[3].regs_df_pend_q,
+      u_regs.g_ch[2].regs_df_pend_q,
+      u_regs.g_ch[1].regs_df_pend_q,
+      u_regs.g_ch[0].regs_df_pend_q
+    }),
+    .cmp_pend({
+      u_regs.g_ch[7].regs_cmp_pend_q,
+      u_regs.g_ch[6].regs_cmp_pend_q,
+      u_regs.g_ch[5].regs_cmp_pend_q,
+      u_regs.g_ch[4].regs_cmp_pend_q,
+      u_regs.g_ch[3].regs_cmp_pend_q,
+      u_regs.g_ch[2].regs_cmp_pend_q,
+      u_regs.g_ch[1].regs_cmp_pend_q,
+      u_regs.g_ch[0].regs_cmp_pend_q
+    }),
+    .evf_hi(evf_hi),
+    .evf_lo(evf_lo),
+    .regs_evf_hi_en(regs_evf_hi_en),
+    .regs_evf_lo_en(regs_evf_lo_en),
+    .mdec_take_q(mdec_take_q),
+    .mdec_err_q(mdec_err_q),
+    .fifo_drop_q(fifo_drop_q),
+    .sync_held_q(u_sync.sync_held_q)
+);
