@@ -350,6 +350,24 @@ The first version of fifo_ovf let the two OVF faults through (the level interrup
 reads of STATUS2 and IRQ_SUM, with the level interrupt off, were added for them. The FIRST fault
 at order 1 does not show in thru8 (order 4 only) and was run against r256.
 
+Release 1.1: on scratch copies (never committed), one fault at a time, each check below was run
+and failed (a proof: no PASS, with the failed property), with the first message shown:
+
+===================================================  ======================  =========================
+fault                                                check                   found by
+===================================================  ======================  =========================
+comb slot counter counting by two                    sdf_comb proof, twin    p_wait (basecase); a_wait
+served requests of channel 5 not entering the comb   sdf_comb proof, twin    p_out; a_out
+hold count of an age-2 result one short              sdf_comb proof, twin,   p_out; a_out; unit output
+                                                     unit sdf_comb, thru8    a cycle early; FIFO write
+                                                                             latency 19
+i-th offer kept while level + i <= 16                sdf_fifo proof, twin    induction fails; twin
+no commit of a staged offset set at a stop           sdf_shadow proof, twin, induction fails; a_in_force;
+                                                     live_upd                in-force read / sample data
+Manchester window 3P/4 .. (5P + 4)/4                 unit sdf_mdec, man_err  decode error one edge late
+vote setting at n_over >= T - 1                      unit sdf_evf, evf       vote flag, live HI edge
+===================================================  ======================  =========================
+
 7. Not covered
 ==============
 

@@ -27,6 +27,7 @@ the first mismatches and exits 1.
 """
 
 import argparse
+import bisect
 import os
 import sys
 
@@ -325,10 +326,13 @@ class Checker:
             self.stats["trips"] += len([t for t in trips if t[1] <= end])
             # trip latency as the design shows it: its live flag's rise after the output's last
             # capture edge c_k (6.4: c_k + 7 + V), every trip
+            rise_edges = {k: sorted(e for e, v in rec.live[k][ch] if v) for k in ("hi", "lo")}
             for kind, edge, c_last, _value, vote in trips:
                 if edge > end:
                     continue
-                rises = [e for e, v in rec.live[kind.lower()][ch] if v and c_last < e <= end]
+                edges_k = rise_edges[kind.lower()]
+                pos = bisect.bisect_right(edges_k, c_last)
+                rises = edges_k[pos : pos + 1] if pos < len(edges_k) and edges_k[pos] <= end else []
                 if rises and rises[0] <= c_last + 2 * d.CMP_LAT:
                     self.trip_lats.append(rises[0] - c_last)
                     if rises[0] - c_last != d.CMP_LAT + vote:
@@ -417,20 +421,32 @@ class Checker:
         for on, off, order, ratio, bits, edges, evf in seg.cmp_runs(ch):
             full = ratio**order
             for kind, pos, level in (("hi", 0, 1), ("lo", 1, 0)):
+                rise_edges = sorted(e for e, v in rec.live[kind][ch] if v)
                 vote = evf[pos]
                 window, threshold = vote if vote else (1, 1)
                 need_before = order * (ratio - 1) + 1 + window * ratio
+                # last_level[i]: the last index <= i holding `level` (-1: none)
+                last_level = []
+                seen = -1
+                for i, b in enumerate(bits):
+                    if b == level:
+                        seen = i
+                    last_level.append(seen)
                 j = 0
                 while j < len(bits):
-                    if bits[j] != level or j < need_before or any(b == level for b in bits[j - need_before : j]):
+                    if bits[j] != level or j < need_before or last_level[j - 1] >= j - need_before:
                         j += 1
                         continue
                     bound = j + order * (ratio - 1) + threshold * ratio - 1
-                    if bound >= len(bits) or any(b != level for b in bits[j : bound + 1]):
+                    if bound >= len(bits) or bits[j : bound + 1].count(level) != bound + 1 - j:
                         j += 1
                         continue
-                    k_m = [k for k in range(ratio - 1, len(bits), ratio) if k >= j + order * (ratio - 1)]
-                    k_exact = k_m[threshold - 1] if len(k_m) >= threshold else None
+                    # outputs end at k_m = (m + 1) R - 1: the first full window after the step,
+                    # then T - 1 more
+                    first_m1 = -(-(j + order * (ratio - 1) + 1) // ratio)
+                    k_exact = (first_m1 + threshold - 1) * ratio - 1
+                    if k_exact >= len(bits):
+                        k_exact = None
                     x_edge = edges[k_exact] + d.CMP_BOUND_LAT if k_exact is not None else None
                     if x_edge is None or x_edge + 1 > min(off, end):
                         break
@@ -439,7 +455,8 @@ class Checker:
                     if (kind == "hi" and thr_hi != full) or (kind == "lo" and thr_lo != -full):
                         break
                     lat = d.CMP_LAT + (d.EVF_LAT if vote else 0)
-                    rises = [e for e, v in rec.live[kind][ch] if v and edges[j] < e <= end]
+                    pos = bisect.bisect_right(rise_edges, edges[j])
+                    rises = rise_edges[pos : pos + 1] if pos < len(rise_edges) and rise_edges[pos] <= end else []
                     self.stats["step_trips"] += 1
                     self.step_slacks.append(bound - k_exact)
                     if not rises or rises[0] != edges[k_exact] + lat:
