@@ -291,7 +291,7 @@ cover point                     event                                           
 ``c_req_age0``                  a request served in its first cycle (age 0)     every test
 ``c_req_age7``                  a request served after the full wait (age 7)    thru8, rand*
 ``c_fifo_two_writes``           two or more FIFO writes at one edge             thru8, man8, rand*
-``c_fifo_four_writes``          four or more FIFO writes at one edge            thru8, man8
+``c_fifo_four_writes``          four or more FIFO writes at one edge            reset_rel
 ``c_fifo_drop_two``             two or more samples dropped at one edge         fifo_ovf
 ``c_df_commit_bound``           a staged offset set committed at a boundary     live_upd, rand*
 ``c_df_commit_stop``            a staged offset set committed at a stop         live_upd

@@ -781,8 +781,9 @@ task automatic scen_reset_rel();
     do_reset(2 + round);
     readback_map();
     mclk_on(0);
+    // two SDLY values: four channels decimate on the same edges (four FIFO writes at one edge)
     for (ch = 0; ch < 8; ch = ch + 1)
-    ch_setup(ch, clk_word(0, 0, ch % 4), df_word(2, 8, 0), 0, SDF_R_CMP, THR_NEVER, 0);
+    ch_setup(ch, clk_word(0, 0, ch % 2), df_word(2, 8, 0), 0, SDF_R_CMP, THR_NEVER, 0);
     for (ch = 0; ch < 8; ch = ch + 1) ctrl(ch, C_SYNC);
     run_for(600);  // waiting: no samples
     sdf_sync_in = 1'b0;
