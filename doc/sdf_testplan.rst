@@ -363,7 +363,7 @@ hold count of an age-2 result one short              sdf_comb proof, twin,   p_o
                                                                              latency 19
 i-th offer kept while level + i <= 16                sdf_fifo proof, twin    induction fails; twin
 no commit of a staged offset set at a stop           sdf_shadow proof, twin, induction fails; a_in_force;
-                                                     live_upd                in-force read / sample data
+                                                     live_upd                PEND read (1, model 0)
 Manchester window 3P/4 .. (5P + 4)/4                 unit sdf_mdec, man_err  decode error one edge late
 vote setting at n_over >= T - 1                      unit sdf_evf, evf       vote flag, live HI edge
 ===================================================  ======================  =========================
