@@ -1098,40 +1098,43 @@ Bound checkers and proofs (SymbiYosys, each also as concurrent SVA in Verilator)
   when ``v >= THR_HI`` (``v <= THR_LO``), clear only when ``v < THR_HI - HYST``
   (``v > THR_LO + HYST``); a sticky bit rises only with its live flag.
 
-The release 1.0 proofs and checkers below were written for the release 1.0 interfaces; the
-``sdf_fifo`` (eight write ports), ``sdf_regs`` (shadows, second block) and ``sdf_cmp`` (decision
-ports) ones follow the interfaces of section 10 again when the test plan says so.
-* Comb schedule: a pending request is acked within 8 cycles and never overwritten unserved.
+* Comb schedule: a pending request is served within its slot bound and never overwritten
+  unserved; every result leaves 19 edges after its capture edge.
+* Staged live sets: the offset set and the threshold set take effect only at their boundary
+  (5.5, 6.5), on a stop, or by a write while stopped, and never as a mix of old and new fields.
 
-``make formal`` proves the first three groups without a depth bound; the comb schedule is a
-bound checker of the top bench only (``sdf_comb_chk``), with no proof. Each proof's concurrent-SVA
-twin runs in a Verilator bench with random stimulus (``tb/sdf/unit/formal_sva_<unit>/``):
+``make formal`` proves all five groups by k-induction; each proof's concurrent-SVA twin runs in
+a Verilator bench with random stimulus (``tb/sdf/unit/formal_sva_<unit>/``). The comb proof
+assumes the integrators' contract: a request's age equals its wait for its slot, and one
+channel's requests start at least 15 cycles apart.
 
 ==========  ===========================================================  ===================
 proof       what is proved                                               engine
 ==========  ===========================================================  ===================
-sdf_fifo    ``sdf_fifo`` with ``sdf_fifo_mem``: level = samples written  k-induction with
-            and not taken, <= 16; valid whenever one is held; a sample   lemmas (yices)
-            offered at 16 gives its channel's drop pulse and GAP on
-            that channel's next sample; hold until ready; a freely
-            chosen watched sample reaches the head intact after exactly
-            the samples written before it (none lost, duplicated,
-            passed)
-sdf_regs    ``sdf_regs`` against a register model of section 9: PREADY;  k-induction with
-            PRDATA, PSLVERR zero outside the access phase, PSLVERR       lemmas (yices)
-            exactly by 9.1, read data as in the setup cycle, 0 for a
-            write or an error; settings outputs, STATUS and STATUS2
-            (write one to clear) follow the model; no change on
-            PSLVERR; locks; a sticky bit rises only with its source;
-            ``sdf_irq`` and the sync event one edge behind
-sdf_cmp     ``sdf_cmp``: flags change only at a compared output (edge    k-induction with
-            ``c_k + 7``) or on a stop, 0 after a stop, and there follow  lemmas (yices)
-            the table of 6.2; v is cut from the filter and free in
-            ``|v| <= 32,768``; settings held while running
+sdf_fifo    ``sdf_fifo`` with ``sdf_fifo_mem``, eight write ports: level k-induction
+            = samples written and not taken, <= 16; the i-th sample of   (yices)
+            an edge kept while level + i < 16, else its channel's drop
+            pulse and GAP; hold until ready; a freely chosen watched
+            sample reaches the head intact after exactly the samples
+            written before it (none lost, duplicated, passed)
+sdf_regs    ``sdf_regs`` against a register model of section 9 (both     k-induction
+            channel blocks, staged sets, PEND): PREADY; PRDATA, PSLVERR  (bitwuzla)
+            zero outside the access phase, PSLVERR exactly by 9.1; read
+            data; settings outputs, STATUS, STATUS2 (write one to clear)
+            follow the model; no change on PSLVERR; locks; ``sdf_irq``
+sdf_cmp     ``sdf_cmp``: flags change only at a compared output or on a  k-induction
+            stop, 0 after a stop, and there follow the table of 6.2; v   (yices)
+            is cut from the filter and free in ``|v| <= 32,768``
+sdf_comb    ``sdf_comb``: every request served in its slot, none lost    k-induction, depth
+            or duplicated, every result out at its fixed latency         20 (yices)
+sdf_shadow  ``sdf_regs``: a staged set is in force only from a boundary, k-induction
+            a stop or a stopped write, never mixed with the old set      (bitwuzla)
 ==========  ===========================================================  ===================
 
-``make mutants`` also runs the sigma-delta front end's ten one-line faults (``SC01`` .. ``SD05``
-in ``tests/mutants/mutants.tsv``, five control and five datapath, drawn from
-``tests/mutants/candidates.txt``); ``make coverage`` measures ``rtl/sdf/*.v`` from the unit
-and top tests (``tb/sdf/coverage.mk``, exclusions in ``tb/sdf/coverage_exclusions.txt``) against
-the same 90 % line and branch goal. The block has no cover points of its own.
+``make mutants`` also runs the sigma-delta front end's fifteen one-line faults (``SC01`` ..
+``SC08``, ``SD01`` .. ``SD07`` in ``tests/mutants/mutants.tsv``, eight control and seven datapath;
+the five of release 1.1 drawn from the lines added or changed since release 1.0,
+``tests/mutants/candidates_sdf_r11.txt``); ``make coverage`` measures ``rtl/sdf/*.v`` from the
+unit and top tests (``tb/sdf/coverage.mk``, exclusions in ``tb/sdf/coverage_exclusions.txt``)
+against the same 90 % line and branch goal. The block's cover points and measured figures are
+in the sigma-delta front end test plan.
