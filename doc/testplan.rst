@@ -658,6 +658,11 @@ front end specification (section numbers below are that document's); the boxcar 
 convolution. The benches bind no checkers: the bound checkers of the front end belong to its
 top-level bench.
 
+The table below describes the release 1.0 benches. For release 1.1 the benches of the changed
+units (comb, integ, cmp, supervise, capture, fifo, regs) and the new ``sdf_mdec`` and ``sdf_evf``
+benches are described in the sigma-delta front end test plan, section 9, which holds where the
+two differ.
+
 ===============  ===================  ==========================================================
 test             unit                 reference and what it checks
 ===============  ===================  ==========================================================
