@@ -2,7 +2,8 @@
 // APB transfers (every register, the coefficient window, unmapped and unaligned addresses,
 // strobes, back-to-back or idle) with random busy/profile, level inputs and status pulses,
 // against a register model written from section 11: PRDATA, PSLVERR, locks, range checks,
-// W1C with set-wins, IRQ_SUM, env_irq one edge behind, start pulses, the coefficient port.
+// W1C with set-wins, IRQ_SUM, env_irq one edge behind, start pulses, the coefficient port, and
+// broken transfers (PENABLE without PSEL after a setup phase, an access phase without one).
 `timescale 1ns / 1ps
 module tb_env_regs;
   `include "env_unit.svh"
@@ -115,8 +116,9 @@ module tb_env_regs;
     end
   endtask
 
-  int n_err, n_rd, n_wr;
+  int n_err, n_rd, n_wr, n_broken;
   initial begin
+    int   broken;
     logic e_err;
     logic [31:0] e_rd, e_merged;
     int k, idx;
@@ -128,6 +130,7 @@ module tb_env_regs;
     n_err = 0;
     n_rd = 0;
     n_wr = 0;
+    n_broken = 0;
     for (int c = 0; c < 8; c++) begin
       m_cfg[c] = 0;
       m_dec[c] = 32'h400;
@@ -157,6 +160,21 @@ module tb_env_regs;
       PPROT = 3'($random(seed));
       if (urand(40) == 0) seq_busy_q = !seq_busy_q;
       if (urand(20) == 0) seq_prof_q = 2'(urand(4));
+      // bad input: 1 a setup phase followed by PENABLE without PSEL, 2 an access phase that
+      // follows no setup phase; neither writes anything (section 11.1)
+      broken = urand(16) == 0 ? 1 + urand(2) : 0;
+      if (broken == 2) begin
+        PSEL = 1;
+        PENABLE = 1;
+        #1;
+        check(PRDATA == 0 && PSLVERR == 0 && !regs_cmem_wr_en, "access phase without setup");
+        @(posedge clk);
+        #1;
+        PSEL = 0;
+        PENABLE = 0;
+        n_broken++;
+        continue;
+      end
       PSEL = 1;
       PENABLE = 0;
       // setup cycle: the model's answer from the state of this cycle
@@ -165,6 +183,17 @@ module tb_env_regs;
       check(PRDATA == 0 && PSLVERR == 0, "PRDATA/PSLVERR in the setup phase");
       @(posedge clk);
       #1;
+      if (broken == 1) begin
+        PSEL = 0;
+        PENABLE = 1;
+        #1;
+        check(!regs_cmem_wr_en, "coefficient write enable without PSEL");
+        @(posedge clk);
+        #1;
+        PENABLE = 0;
+        n_broken++;
+        continue;
+      end
       PENABLE = 1;
       check(PREADY == 1, "PREADY");
       check(PSLVERR == e_err && PRDATA == (PWRITE ? 32'd0 : e_rd), $sformatf(
@@ -262,7 +291,7 @@ module tb_env_regs;
         #1;
       end
     end
-    check(n_err > 500 && n_rd > 1000 && n_wr > 2000, "transfer mix");
+    check(n_err > 500 && n_rd > 1000 && n_wr > 2000 && n_broken > 200, "transfer mix");
     finish_test("env_regs");
   end
 endmodule
