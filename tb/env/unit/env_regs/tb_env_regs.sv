@@ -3,7 +3,8 @@
 // strobes, back-to-back or idle) with random busy/profile, level inputs and status pulses,
 // against a register model written from section 11: PRDATA, PSLVERR, locks, range checks,
 // W1C with set-wins, IRQ_SUM, env_irq one edge behind, start pulses, the coefficient port, and
-// broken transfers (PENABLE without PSEL after a setup phase, an access phase without one).
+// broken transfers (PENABLE without PSEL after a setup phase, an access phase without one, a
+// setup phase held for two cycles).
 `timescale 1ns / 1ps
 module tb_env_regs;
   `include "env_unit.svh"
@@ -161,8 +162,9 @@ module tb_env_regs;
       if (urand(40) == 0) seq_busy_q = !seq_busy_q;
       if (urand(20) == 0) seq_prof_q = 2'(urand(4));
       // bad input: 1 a setup phase followed by PENABLE without PSEL, 2 an access phase that
-      // follows no setup phase; neither writes anything (section 11.1)
-      broken = urand(16) == 0 ? 1 + urand(2) : 0;
+      // follows no setup phase, neither writes anything; 3 a setup phase held for a second
+      // cycle, the write acts only at the end of the access phase (section 11.1)
+      broken = urand(16) == 0 ? 1 + urand(3) : 0;
       if (broken == 2) begin
         PSEL = 1;
         PENABLE = 1;
@@ -194,8 +196,25 @@ module tb_env_regs;
         n_broken++;
         continue;
       end
+      if (broken == 3) begin
+        #0;
+        expect_xfer(e_err, e_rd, e_merged);
+        check(!regs_cmem_wr_en, "coefficient write enable in a second setup cycle");
+        @(posedge clk);
+        #1;
+        n_broken++;
+      end
       PENABLE = 1;
       check(PREADY == 1, "PREADY");
+      // nothing has acted yet: the write acts at the edge that ends the access phase
+      check(regs_en == m_en && regs_start == 0, "regs_en before the access edge");
+      for (int c = 0; c < 8; c++) begin
+        check(
+            regs_mode[2*c+:2] == m_cfg[c][1:0] && regs_prof[2*c+:2] == m_cfg[c][5:4] &&
+              regs_nbp[3*c+:3] == m_cfg[c][10:8] && regs_nlp[2*c+:2] == m_cfg[c][13:12] &&
+              regs_dm1[6*c+:6] == m_dec[c][5:0] && regs_shift[5*c+:5] == m_dec[c][12:8],
+            $sformatf("settings of channel %0d before the access edge", c));
+      end
       check(PSLVERR == e_err && PRDATA == (PWRITE ? 32'd0 : e_rd), $sformatf(
             "%s %03x data %08x strb %x: PRDATA %08x PSLVERR %b, model %08x %b",
             PWRITE ? "write" : "read",
@@ -291,7 +310,7 @@ module tb_env_regs;
         #1;
       end
     end
-    check(n_err > 500 && n_rd > 1000 && n_wr > 2000 && n_broken > 200, "transfer mix");
+    check(n_err > 500 && n_rd > 1000 && n_wr > 2000 && n_broken > 250, "transfer mix");
     finish_test("env_regs");
   end
 endmodule
