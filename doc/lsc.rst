@@ -314,11 +314,12 @@ takes 4 cycles and can be repeated with other ST_BIT values to exercise every bi
 
 As in the sigma-delta front end specification, section 9.1: ``PREADY`` is always 1; ``PRDATA`` and
 ``PSLVERR`` are flops loaded at the edge that ends the setup phase and cleared at the edge that ends
-the access phase (``PRDATA`` is 0 for a write); a write acts at the edge that ends the access phase,
-with the verdict of its own setup phase (the checks below are taken in the setup cycle; an access
-phase that follows no write setup phase writes nothing). Byte lanes with ``PSTRB`` 0 keep their
-bits; range checks look at the merged word. Reserved bits read 0 and ignore writes. ``PSLVERR`` = 1,
-with no state change, for:
+the access phase (at the edge after any cycle that is not a setup phase, so a transfer broken off
+after its setup phase clears them too; ``PRDATA`` is 0 for a write); a write acts at the edge that
+ends the access phase, with the verdict of its own setup phase (the checks below are taken in the
+setup cycle; an access phase that follows no write setup phase writes nothing). Byte lanes with
+``PSTRB`` 0 keep their bits; range checks look at the merged word. Reserved bits read 0 and ignore
+writes. ``PSLVERR`` = 1, with no state change, for:
 
 * an address outside the map, or ``PADDR[1:0]`` != 0 (read or write; PRDATA 0);
 * a write to a read-only register (ID, PARAM, ST_RESULT, FIRST_GRP, FIRST_CYC, CYCLE, STATE);

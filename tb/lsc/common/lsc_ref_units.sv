@@ -397,10 +397,13 @@ module lsc_ref_regs #(
         pend_err_q <= xfer_err(pwrite, paddr, pwdata, pstrb);
         pslverr_q  <= xfer_err(pwrite, paddr, pwdata, pstrb);
         prdata_q   <= (pwrite || xfer_err(pwrite, paddr, pwdata, pstrb)) ? 32'd0 : reg_value(paddr);
-      end else if (psel && penable) begin
+      end else begin
+        // the answer of a setup phase is shown for the next cycle only (section 8.1)
         pslverr_q <= 1'b0;
         prdata_q  <= 32'd0;
-        merged = (reg_value(paddr) & ~strb_mask(pstrb)) | (pwdata & strb_mask(pstrb));
+        if (psel && penable) begin
+          merged = (reg_value(paddr) & ~strb_mask(pstrb)) | (pwdata & strb_mask(pstrb));
+        end
       end
       regs_st_start <= acc_wr && paddr == LSC_A_ST_CTRL && merged[LSC_F_ST_START] && !busy;
       if (acc_wr) begin

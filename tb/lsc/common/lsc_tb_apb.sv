@@ -1,7 +1,8 @@
 // APB4 master of the lockstep comparator benches: one transfer at a time, random idle cycles
 // or back-to-back transfers, random PPROT, and a time-out on PREADY (a hung slave fails the
 // test). Checks what the master can decide alone: PSLVERR and PRDATA are looked at only in the
-// access phase with PREADY high.
+// access phase with PREADY high. On request a transfer is broken after its setup phase (bad
+// input): PSEL falls while PENABLE rises, and the transfer returns with no answer.
 `timescale 1ns / 1ps
 module lsc_tb_apb #(
     parameter integer ADDR_W = 12,
@@ -23,6 +24,8 @@ module lsc_tb_apb #(
   integer idle_max;  // idle cycles drawn in 0..idle_max before a transfer
   logic b2b_next;  // set by the caller: the next transfer follows this one without idle cycle
   logic idle_noise;  // drive junk on PENABLE, PWRITE, PADDR, PWDATA, PSTRB between transfers
+  logic drop_next;  // set by the caller: the next transfer drops PSEL after its setup phase
+  integer dropped;
   logic held;  // a back-to-back transfer ended at the last rising edge
   logic claim;  // the next transfer has taken the bus
   integer transfers;
@@ -54,6 +57,8 @@ module lsc_tb_apb #(
     held = 1'b0;
     claim = 1'b0;
     idle_noise = 1'b0;
+    drop_next = 1'b0;
+    dropped = 0;
     transfers = 0;
     slverrs = 0;
     reseed(1);
@@ -67,8 +72,11 @@ module lsc_tb_apb #(
     integer waited;
     integer idle;
     logic   keep;
+    logic   drop;
     keep = b2b_next;
     b2b_next = 1'b0;
+    drop = drop_next;
+    drop_next = 1'b0;
     if (held) begin
       // right behind a back-to-back transfer: its setup phase at the next falling edge
       claim = 1'b1;
@@ -99,6 +107,20 @@ module lsc_tb_apb #(
     pstrb = is_write ? strb : 4'd0;
     pprot = 3'(draw(8));
     @(negedge clk);
+    if (drop) begin
+      // broken transfer: no access phase follows the setup phase
+      psel = 1'b0;
+      penable = 1'b1;
+      @(negedge clk);
+      penable = 1'b0;
+      pwrite = 1'b0;
+      pstrb = 4'd0;
+      rdata = 32'd0;
+      err = 1'b0;
+      dropped = dropped + 1;
+      held = 1'b0;
+      return;
+    end
     penable = 1'b1;
     waited  = 0;
     @(posedge clk);

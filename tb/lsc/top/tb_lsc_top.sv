@@ -628,8 +628,12 @@ module tb_lsc_top #(
     logic [31:0] rdata;
     logic err;
     u_apb.idle_max   = 1;
-    // bad input too: PENABLE and the other signals moving while PSEL is low
+    // bad input too: PENABLE and the other signals moving while PSEL is low, and transfers
+    // broken off after their setup phase (the checker's protocol rule for the master is off)
     u_apb.idle_noise = 1'b1;
+`ifdef LSC_TB_SVA
+    $assertoff(0, tb_lsc_top.u_dut.u_apb_chk.a_access_after_setup);
+`endif
     for (k = 0; k < 1500; k = k + 1) begin
       case ($urandom % 8)
         0: addr = 12'(rand_range(0, 4095));
@@ -648,12 +652,17 @@ module tb_lsc_top #(
         else shadow_mask = grp_mask(rand_range(0, G - 1));
       end
       if (($urandom % 3) == 0) u_apb.b2b_next = 1'b1;
+      else if (($urandom % 12) == 0) u_apb.drop_next = 1'b1;
       if ($urandom % 2) u_apb.transfer(1'b1, addr, data, strb, rdata, err);
       else u_apb.transfer(1'b0, addr, 32'd0, 4'd0, rdata, err);
       if (($urandom % 97) == 0) lsc_cmp_en <= ~lsc_cmp_en;
     end
     lsc_cmp_en <= 1'b1;
     u_apb.idle_noise = 1'b0;
+    check(u_apb.dropped > 40, $sformatf("%0d broken transfers", u_apb.dropped));
+`ifdef LSC_TB_SVA
+    $asserton(0, tb_lsc_top.u_dut.u_apb_chk.a_access_after_setup);
+`endif
     cycles(4);
   endtask
 
