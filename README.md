@@ -12,14 +12,34 @@ alone, all on one 80 MHz clock for IHP SG13G2.
   (`LINK_MASK`) lose their mux inputs; two MACs with their own coefficient memories and 40-bit
   accumulators; one ALU with frame-bank load and store; hardware loops only. Specification
   [doc/spec.rst](doc/spec.rst), test plan [doc/testplan.rst](doc/testplan.rst).
-- **The sigma-delta front end** (`sdf_top`, prefix `sdf_`): eight channels of sigma-delta
-  modulator bitstreams (internal or external modulator clock) through sinc1..4 data filters
-  (ratio 4..256, offset, shift, Q15 saturation) into one channel-tagged valid/ready sample
-  stream behind a 16-deep FIFO that never drops a sample silently; per channel a sinc1..3
-  comparator filter with high and low thresholds and hysteresis, missing-clock and stuck-data
+- **The sigma-delta front end** (`sdf_top`, prefix `sdf_`), release 1.1: eight channels of
+  sigma-delta modulator bitstreams (internal or external modulator clock, or Manchester-coded
+  data with the bit clock recovered from the line) through sinc1..4 data filters (ratio
+  4..256, offset, shift, Q15 saturation) whose every output leaves a fixed 20 cycles after its
+  window's last bit, into one channel-tagged valid/ready sample stream behind a 16-deep FIFO
+  that never drops a sample silently; per channel a sinc1..3 comparator filter with high and
+  low thresholds, hysteresis and a majority-vote event filter per flag; offset, shift,
+  thresholds and hysteresis updatable while the channel runs through staged sets that take
+  effect together at a filter boundary; missing-clock, stuck-data and Manchester decode-error
   supervision; an APB4 register bank with sticky status and one level interrupt. Specification
-  [doc/sdf.rst](doc/sdf.rst), test plan [doc/sdf_testplan.rst](doc/sdf_testplan.rst) and
-  section 10 of [doc/testplan.rst](doc/testplan.rst) (unit tests).
+  [doc/sdf.rst](doc/sdf.rst), test plan [doc/sdf_testplan.rst](doc/sdf_testplan.rst).
+- **The envelope demodulator** (`env_top`, prefix `env_`): eight channels of the front end's
+  sample stream through up to four band-pass biquads, a demodulator (full-wave rectification,
+  square law, or the analytic-signal magnitude from a 31-tap Hilbert FIR and a CORDIC), up to
+  two low-pass biquads and decimation by 1..64 with an output shift, on one time-shared
+  multiply-accumulate pipeline, at eight times 200 kS/s in every configuration; coefficient
+  profiles and channel settings over APB4. Specification [doc/env.rst](doc/env.rst), test plan
+  [doc/env_testplan.rst](doc/env_testplan.rst).
+- **The band-energy alarm** (`bea_top`, prefix `bea_`): band energies of each channel's 32-bin
+  spectrum (eight bands per channel, from a bin stream or from a passive tap on the engine's
+  AXI4 write channels), exponential average and max-hold, warning and alarm levels with
+  hysteresis and debounce, per-channel warning and alarm pins, APB4 register bank. Specification
+  [doc/bea.rst](doc/bea.rst), test plan [doc/bea_testplan.rst](doc/bea_testplan.rst).
+- **The lockstep comparator** (`lsc_top`, prefix `lsc_`): a generic comparator of a main and a
+  delayed shadow vector in up to 32 groups, with two cross-checked comparison trees, a
+  two-rail error pair, a fatal latch, first-mismatch capture, a self-test and an APB4
+  register bank; `lsc_usp_pair` runs two engines in lockstep through it. Specification
+  [doc/lsc.rst](doc/lsc.rst), test plan [doc/lsc_testplan.rst](doc/lsc_testplan.rst).
 
 Verilog-2005 RTL, SystemVerilog testbenches and bound checkers (Verilator 5.052, Icarus 13),
 bit-true NumPy reference models with SciPy as the independent check.
@@ -30,15 +50,16 @@ bit-true NumPy reference models with SciPy as the independent check.
 |---|---|
 | `rtl/` | engine: one module per file; `usp_trimmed.f` and `usp_full.f` are the file lists of the trimmed and all-ones builds |
 | `rtl/include/` | `usp_defs.vh` (shared localparams), `trimmed/` and `full/usp_link_mask.vh`, per-unit state encodings |
-| `rtl/sdf/` | sigma-delta front end: one module per file, file list `sdf.f`, `include/sdf_defs.vh` |
+| `rtl/sdf/`, `rtl/env/`, `rtl/bea/`, `rtl/lsc/` | the companion blocks: one module per file, each with its file list (`sdf.f`, `env.f`, `bea.f`, `lsc.f`; `lsc_usp_pair.f` for the engine pair) and `include/<prefix>_defs.vh` |
 | `model/` | engine: instruction-set simulator, image packer and validator, math models, case generators (directed and random programs), pytest suite |
-| `model/sdf/` | sigma-delta front end: filter, comparator and supervision model, second-order modulator, case generator, run-record checker, pytest suite |
-| `tests/cases/` | engine programs (instruction-field tables), coefficient tables, FIR design script; sigma-delta bitstream recipes |
-| `tests/mutants/` | the deliberate one-line test faults, their candidate list and runner |
-| `tb/unit/`, `tb/top/`, `tb/checkers/`, `tb/gl/` | engine unit benches, top-level environment, bound checkers (both blocks), gate-level benches |
-| `tb/sdf/unit/`, `tb/sdf/top/` | sigma-delta front end unit benches and top-level bench |
-| `formal/` | SymbiYosys proofs of both blocks |
-| `flow/` | elaboration scripts, cell-count and sign-off reports, OpenROAD settings (`config.mk`, SDC; `flow/sdf/` for the front end) |
+| `model/sdf/`, `model/env/`, `model/bea/` | the companion blocks' bit-exact NumPy models, case generators, run-record checkers and pytest suites (the lockstep comparator's reference models are SystemVerilog, in `tb/lsc/common/`) |
+| `tests/cases/` | engine programs (instruction-field tables), coefficient tables, FIR design script; companion blocks' test recipes |
+| `tests/mutants/` | the deliberate one-line test faults of all blocks, their candidate lists, per-block row counts (`blocks.txt`) and runner |
+| `tb/unit/`, `tb/top/`, `tb/checkers/`, `tb/gl/` | engine unit benches, top-level environment, bound checkers (all blocks), gate-level benches |
+| `tb/<block>/` | each companion block's unit benches, top-level bench and make fragments (`build.mk`: lint, elaboration, synthesis; `<block>.mk`: tests; `coverage.mk`); `tb/sdf/gl/` gate-level benches of the front end |
+| `tb/sys/` | system test: the engine with its memory, sensor and tick models and the band-energy alarm on its write channels |
+| `formal/` | SymbiYosys proofs of all blocks |
+| `flow/` | elaboration scripts, cell-count and sign-off reports, OpenROAD settings (`config.mk`, SDC; `flow/<block>/` for each companion block) |
 | `.ci/run` | the CI entry point |
 
 ## Build and test
@@ -53,25 +74,28 @@ The test command, which CI runs:
 
     make lint test elab coverage formal mutants
 
-Each target covers both blocks:
+Each target covers every block:
 
-- `make lint`: Verilator `-Wall` and slang on the engine's two builds and on `sdf_top`,
-  verible format check. Waivers are listed with their reasons in the Makefile and next to each
-  inline `lint_off`.
-- `make test`: the models' pytest suites; every unit test of both blocks (seeds 1 and 2,
+- `make lint`: Verilator `-Wall` and slang on the engine's two builds, on `sdf_top`, `env_top`,
+  `bea_top`, `lsc_top` and `lsc_usp_pair`, verible format check. Waivers are listed with their
+  reasons in the Makefile and next to each inline `lint_off`.
+- `make test`: the models' pytest suites; every unit test of every block (seeds 1 and 2,
   random initial state, assertions on); every engine top-level test on both builds, the
   constrained-random program tests, a set under Icarus and the byte comparison of the trimmed
-  and all-ones runs; the front end's top-level tests (Verilator, some also under Icarus).
-- `make elab`: Yosys elaboration of both engine builds and of `sdf_top` (no latch, no
-  combinational loop, no undriven or multiply driven net) and the cell-count report.
+  and all-ones runs; the companion blocks' top-level tests (Verilator with the bound checkers,
+  some also under Icarus with their records compared), the band-energy alarm's system tests
+  with the engine, the engine scenarios through the lockstep pair and its fault campaign.
+- `make elab`: Yosys elaboration of both engine builds and of every companion top (no latch,
+  no combinational loop, no undriven or multiply driven net) and the cell counts.
 - `make coverage`: every unit and top test rebuilt with Verilator coverage; line and branch
-  figures over `rtl/*.v` and over `rtl/sdf/*.v`, each with its exclusions and reasons, and the
-  cover points of the test plans.
+  figures over `rtl/*.v` and over each companion block's `rtl/<block>/*.v`, each with its
+  exclusions and reasons, and the cover points of the test plans.
 - `make formal`: SymbiYosys proofs in `formal/` and their concurrent-SVA twins in Verilator.
 - `make mutants`: the deliberate one-line test faults of `tests/mutants/mutants.tsv`, each
   applied to a copy under `build/mutants/` and run against its test.
-- `make unit-<name>`, `make top-run/<mask>/<test>`, `make rand-tests`, `make sdf-top-tests`:
-  parts of the above.
+- `make unit-<name>`, `make top-run/<mask>/<test>`, `make rand-tests`, `make sdf-top-tests`,
+  `make env-tests`, `make bea-tests`, `make bea-sys-tests`, `make lsc-tests`,
+  `make lsc-campaign`: parts of the above.
 
 Release targets, not part of CI:
 
@@ -91,8 +115,9 @@ Release targets, not part of CI:
 - `make sta-pre`: the engine's trimmed build synthesized by Yosys to IHP SG13G2 cells and timed
   by OpenSTA at the slow corner before placement (data pins only): the worst path and the
   worst stage-D paths.
-- `make sdf-synth`, `make sdf-sta`: the flow's synthesis of `sdf_top`, its cell count, and its
-  worst setup slack at the slow corner before placement (data pins only).
+- `make sdf-synth`, `make sdf-sta`, and likewise `env-synth`/`env-sta`, `bea-synth`/`bea-sta`,
+  `lsc-synth`/`lsc-sta`: the flow's synthesis of a companion top, its cell count, and its worst
+  setup slack at the slow corner before placement (data pins only).
 
 `.ci/run` installs what the checks use and runs the test command from a fresh clone.
 
