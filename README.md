@@ -227,6 +227,90 @@ What runs and passes, each with the make target that shows it:
 | control properties proved by SymbiYosys: FIFO never drops silently and loses, duplicates or reorders nothing, APB access rules, comparator hysteresis (each also run as SVA in Verilator) | 19 | key properties | `make formal` |
 | one-line RTL mutants of the front end (5 control, 5 datapath) | 9 of 10 killed, 1 proved equivalent | survivors <= 2 waived | `make mutants` |
 
+## Envelope demodulator
+
+What runs and passes, each with the make target that shows it:
+
+- Unit benches of all thirteen units against references written from the specification
+  (`make env-tests`, part of `make test`), directed and random, bad input, reset in operation,
+  random initial state; the register bank's bench also breaks transfers off after their setup
+  phase, starts access phases without one and holds a setup phase for two cycles.
+- Top-level tests (`make env-tests`): per-channel sources (sine, impact-train-modulated
+  resonance, noise, full-scale steps, random gaps), random back-pressure, random legal and
+  illegal APB accesses, coefficient reloads, reset in operation; every output bit-exact
+  against the model, every output's latency measured; two tests also under Icarus 13 with the
+  same outputs per channel.
+- The model against `scipy.signal.sosfilt` and `scipy.signal.hilbert` (float64) within the
+  bounds the specification derives, and the end-to-end defect-line check (`make model-test`).
+
+| figure | measured | target | make target |
+|---|---|---|---|
+| cycles per input sample, all 45 configurations | equal to the specification's table in every one; worst 44 (four band-pass sections, analytic magnitude, two low-pass sections) | <= 50 (eight channels at 200 kS/s on 80 MHz) | `make env-tests` |
+| latency from an input sample to the output it completes, from an idle block | T + 5 in every configuration (8 to 49 cycles) | fixed per configuration, as specified | `make env-tests` |
+| eight channels at 200 kS/s in the worst configuration, staggered and in bursts of eight | 12,000 input samples each, none lost, input ready never low; 8,640 over all 45 configurations, none lost | none lost | `make env-tests` |
+| output against `scipy.signal.sosfilt`, 4 band-pass, 2 low-pass, D 8 | 1.64 LSB (rectifier), 3.2 LSB (square law) | 13.2, 29.0 LSB (specification 9.4) | `make model-test` |
+| analytic branch against `scipy.signal.hilbert` | 1,126 Q19 units at 25 kHz, 260 at 60 kHz | 1,159, 288 | `make model-test` |
+| largest envelope line, 710 Hz defect on a 5 kHz resonance with noise | 705.6 Hz in all three demodulator modes (RTL output, 50 Hz bins) | the defect frequency | `make env-tests` |
+| Yosys generic cells, `env_top` flat | 54,002 | reported | `make elab` |
+| cells after the flow's synthesis | 114,733, of them 11,716 flops | reported | `make env-synth` |
+| worst setup slack at 80 MHz, slow corner, before placement, data pins | +0.412 ns | >= 0 | `make env-sta` |
+| RTL line / branch coverage over `rtl/env/*.v` (no exclusions) | 100 % / 100 %: 99 of 99 lines, 186 of 186 branches | 90 % | `make coverage` |
+| proofs (FIFO never drops silently, APB rules, no sample of a channel started before the previous one has written its state), each with its SVA twin | 3 of 3 | key properties | `make formal` |
+| one-line RTL mutants (5 control, 5 datapath) | 7 killed, 3 proved equivalent | survivors <= 2 waived | `make mutants` |
+
+## Band-energy alarm
+
+What runs and passes, each with the make target that shows it:
+
+- Unit benches of all ten units against references written from the specification, top-level
+  tests (directed: thresholds exactly at set and clear, debounce runs broken one frame short,
+  bad frames inside a run, overlapping bands, -32768 in every bin, tap bursts with bad
+  responses, overlaps and stray B; random on fixed seeds; reset in operation; random APB
+  accesses), two of them also under Icarus 13 with identical records (`make bea-tests`, part
+  of `make test`).
+- System tests (`make bea-sys-tests`): the engine's trimmed build with its memory, sensor and
+  tick models running the DCT and the FIR programs, the alarm on its AXI4 write channels, three
+  failing spectrum writes per run; all 32 spectra per run equal the engine model's and every
+  energy, average, level, pin and interrupt edge equals the alarm model's.
+- The model's energies against NumPy int64 sums of squares (`make model-test`).
+
+| figure | measured | target | make target |
+|---|---|---|---|
+| decision latency, every processed spectrum (805 top-level, 64 system) | 9 cycles after the last bin on the stream, 10 after the B handshake on the tap | fixed, as specified | `make bea-tests` |
+| tap throughput, back-to-back 16-beat bursts of all eight channels | 96 bursts, 1,536 beats, each burst's 16 beats on consecutive cycles (two bins per cycle), energies exact | none lost | `make bea-tests` |
+| Yosys generic cells, `bea_top` flat | 116,767 | reported | `make elab` |
+| cells after the flow's synthesis | 242,704, of them 132,399 buffers, 22,491 flops, 2.96 mm2 | reported | `make bea-synth` |
+| worst setup slack at 80 MHz, slow corner, before placement, data pins | +0.285 ns | >= 0 | `make bea-sta` |
+| RTL line / branch coverage over `rtl/bea/*.v` (no exclusions) | 98.3 % / 98.7 %: 57 of 58 lines, 156 of 158 branches; 18 of 18 cover points | 90 % | `make coverage` |
+| proofs (level hysteresis and debounce, the tap never loses a beat, APB rules), each with its SVA twin | 3 of 3 | key properties | `make formal` |
+| one-line RTL mutants (5 control, 5 datapath) | 9 killed, 1 proved equivalent | survivors <= 2 waived | `make mutants` |
+
+## Lockstep comparator
+
+What runs and passes, each with the make target that shows it:
+
+- Unit benches of all eight units and 29 tests of `lsc_top` alone over seven builds (DELAY 0
+  to 4, a 32-group build with a 256-bit group, a fault-injection build), every pin compared
+  with a reference model every cycle, random single and multi-group mismatches, self-test with
+  and without a simultaneous real mismatch, reset in operation, random and broken APB
+  transfers (`make lsc-tests`, part of `make test`).
+- All 23 engine top-level scenarios run through `lsc_usp_pair` (two engines, the shadow 2
+  cycles behind): each passes its own engine checks, the comparator stays quiet, and the
+  bench's own full-width comparison finds no difference in 310,651 samples (`make lsc-tests`).
+
+| figure | measured | target | make target |
+|---|---|---|---|
+| detection latency, 665 isolated mismatches | every one at the error pair and `lsc_fatal` one edge after the shadow sample (DELAY + 1 after a main-side difference) | fixed, as specified (section 5) | `make lsc-tests` |
+| single faults on comparator-internal lines of the test plan (stuck-at 0, stuck-at 1, one-cycle flip) | 5,050 of 5,050 detected (mismatch, fault, code violation or self-test fail), none silent | all | `make lsc-tests` |
+| fault campaign on `lsc_usp_pair`: single-bit flips at random cycles in either engine (register file, accumulators, sequencer, controller, bus masters), DCT and FIR | 560 flips: 190 detected, 370 masked (no output of the flipped engine ever differed), 0 undetected; 190 of 190 non-masked detected | 100 % of non-masked | `make lsc-campaign` |
+| campaign latency from the flipped engine's first differing output | 2 cycles for all 105 shadow flips, 4 (DELAY + 2) for all 85 main flips | fixed | `make lsc-campaign` |
+| Yosys generic cells, `lsc_top` / `lsc_usp_pair` | 3,266 / 42,944 (SRAM macros as black boxes) | reported | `make elab` |
+| cells after the flow's synthesis, `lsc_top` at the pair's width (181 bits, 7 groups) | 3,002, of them 168 buffers, 637 flops | reported | `make lsc-synth` |
+| worst setup slack at 80 MHz, slow corner, before placement, data pins | +6.282 ns | >= 0 | `make lsc-sta` |
+| RTL line / branch coverage over `rtl/lsc/*.v` (no exclusions) | 100 % / 100 %: 17 of 17 lines, 52 of 52 branches; 14 of 14 cover points | 90 % | `make coverage` |
+| proofs (a mismatch reaches fatal within the stated latency, the error pair is complementary unless a tree fault, the self-test never raises fatal for its own injections, the whole block with its register bank), each with its SVA twin | 4 of 4 | key properties | `make formal` |
+| one-line RTL mutants (5 control, 5 datapath) | 10 of 10 killed | survivors <= 2 waived | `make mutants` |
+
 CI (`.ci/run`) runs `make lint test elab coverage formal mutants`.
 
 ## Known issues
