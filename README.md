@@ -351,11 +351,56 @@ Each line: what, and why.
   front of the register file; it keeps +6.6 ns before placement (`make sta-pre`), but the
   layout figures above come from a run without that unit (see the hold line). The worst path
   before placement is the loader's address adder at +0.45 ns.
-- Sigma-delta front end: the bench keeps asynchronous edges off clk edges, so synchronizer
-  metastability is not simulated; reset during an APB transfer and modulator clocks outside the
-  limits of specification 4.2 are not tested.
-- Sigma-delta front end: a channel setting (thresholds included) can only change while that
-  channel is disabled (specification 9.1), and the data-filter latency is a bound (13 to 20
-  cycles after the window's last bit, depending on the comb slot), not a fixed value.
-- Sigma-delta front end: the flow's synthesis count carries 56,729 buffers inserted on wires,
-  so the cell count overstates the logic about twice; it has no layout run.
+- Sigma-delta front end: modulator clocks outside the limits of specification 4.2 are not
+  tested; there a new snapshot can overwrite one still waiting for the comb, so samples are
+  lost or wrong and the fixed latency is not held, with no status bit (specification 4.2).
+- Sigma-delta front end: structural settings (order, ratio, clock mode, sample delay,
+  polarity, event filter, supervision) still change only while the channel is stopped; a
+  staged live set stays pending with no end while no filter boundary comes (no first sync, a
+  lost modulator clock, a Manchester decoder that never locks): software reads PEND and may
+  stop the channel, which commits it (specification 5.5, 6.5).
+- Sigma-delta front end: Manchester mode needs the nominal bit period programmed (MPER); it
+  tolerates 7..9 cycles at 8 and about +-20 % from 32 on, and loses the bits before it locks
+  after an enable or a decode error.
+- Sigma-delta front end: the metastability check of the random top tests bounds each lag to one
+  edge but does not replay the model's draws; the trip-latency formula with the event filter is
+  checked on clean steps with full-scale thresholds (other trips edge by edge against the
+  model).
+- Sigma-delta front end: the comb's 8 x 4 x 33-bit history is a flop array inside `sdf_comb`
+  with four read and four write ports, not behind a storage wrapper.
+- Sigma-delta front end and envelope demodulator: the register banks check a write in its
+  setup phase but take PWDATA and PSTRB from the access phase, so a master that breaks APB's
+  stability rule can store a value that was never checked; the bound APB checkers assert the
+  rule.
+- Envelope demodulator: the 31-tap Hilbert FIR is within 2 % only from 0.05 to 0.45 of the
+  sample rate (gain 0.59 at 0.02); for a resonance below that the analytic magnitude is scaled
+  down and carries a ripple at twice the resonance that the low-pass must remove
+  (specification 5.4, 9.4). Coefficients must be scaled per section (specification 5.2); the
+  coefficient store has no reset and must be written before a channel uses its profile; the
+  input FIRST flag is ignored, so a restart of the source does not restart the channel.
+- Envelope demodulator: STATUS, IRQ_SUM and `env_irq` are checked within a window of a few
+  edges after each event, not at the exact edge; the FIFO proof covers sample order, its
+  Verilator twin does not (the unit tests check order against reference queues).
+- Band-energy alarm: the tap follows the engine's write pattern only: a second burst before B
+  is not tracked (counted as an overlap), W beats before AWVALID give a short, bad burst, and
+  the outstanding-burst count saturates at 3; the bin stream pauses one cycle after every B on
+  the tap; thresholds have no reset and must be written before a channel is enabled.
+- Band-energy alarm: not tested: counter saturation and wrap (65,536 events), a fourth
+  outstanding burst, EN changing between a spectrum's end and its decision, a protocol error on
+  a dropped stream spectrum at the top level; `bea_top` has no unit bench of its own.
+- Lockstep comparator: `lsc_fatal` is a single line and the diagnostic registers (STATUS,
+  GSTICKY, FIRST_*, CYCLE) are single copies; the fault-check gates after the trees'
+  disagreement OR stuck at "no fault" are latent (they hide only a second fault); the RTL does
+  not check its parameters. After a divergence a held engine output (W data between bursts)
+  keeps the pair reporting until it is next loaded.
+- Lockstep comparator: Verilator's line coverage counts no continuous assignments, so
+  `rtl/lsc/*.v` has only 17 line and 52 branch points (`lsc_cmp.v` and `lsc_top.v` none); the
+  comparator's combinational logic is exercised by the 5,050 injected faults and the proofs.
+  The engine's own bound checkers are not compiled into the pair runs; the comparator's fault
+  injection runs at DELAY 2 only; CYCLE reads are checked to within one sample.
+- Companion blocks: the envelope demodulator, the band-energy alarm and the lockstep
+  comparator have been synthesized and timed before placement only; none has a layout run.
+  The alarm's slack before placement varied from +0.29 to +0.97 ns between two syntheses of
+  nearly the same RTL; the demodulator's critical paths carry about 3 ns of fan-out buffering.
+  Both synthesized counts are dominated by buffers on the wide flop-storage read ports (the
+  alarm's 2.96 mm2, 132,399 of 242,704 cells).
