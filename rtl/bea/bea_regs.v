@@ -134,6 +134,7 @@ module bea_regs (
   reg     [            BEA_NCH-1:0] regs_perch_oh_q;  // channel of a per-channel register, one-hot
   reg                               regs_busy_q;  // access phase of a transfer
   integer                           perch;
+  integer                           perch_oh;  // its own index: one loop variable per process
   wire                              regs_band_value;  // ENERGY, AVG or MAX (read-only)
   wire                              regs_err_unmapped;
   wire                              regs_err_read_only;
@@ -339,8 +340,8 @@ module bea_regs (
       regs_hit_q[REGS_H_BAND] <= PADDR[BEA_APB_AW-1];
       regs_hit_q[REGS_H_VALUE] <= PADDR[BEA_APB_AW-1] && (PADDR[4:2] >= BEA_R_ENERGY);
       regs_hit_q[REGS_H_BAND_CFG] <= PADDR[BEA_APB_AW-1] && (PADDR[4:2] == BEA_R_BAND);
-      for (perch = 0; perch < BEA_NCH; perch = perch + 1) begin
-        regs_perch_oh_q[perch] <= (PADDR[4:2] == perch[BEA_CH_W-1:0]);
+      for (perch_oh = 0; perch_oh < BEA_NCH; perch_oh = perch_oh + 1) begin
+        regs_perch_oh_q[perch_oh] <= (PADDR[4:2] == perch_oh[BEA_CH_W-1:0]);
       end
       for (word = 0; word < BEA_NBANDS_ALL; word = word + 1) begin
         regs_mem_word_q[word] <= PADDR[BEA_APB_AW-1] && (PADDR[10:5] == word[5:0]);
