@@ -204,3 +204,19 @@ sdf-sta: sdf-synth
 	@grep -q "^sdf-sta: worst setup slack" $(SDF_SYNTH)/sta.log \
 	    || { echo "sdf-sta: no slack line"; exit 1; }
 	@grep "^sdf-sta: worst setup slack" $(SDF_SYNTH)/sta.log
+
+# ------------------------------------------------------------------ sdf layout (release only, not in CI)
+# sdf-pnr: the stock flow takes sdf_top to a routed, extracted layout (SDF_PNR_CORES cores) and
+# flow/report_pnr.py checks its sign-off figures; sdf-pnr-report checks an existing run alone.
+.PHONY: sdf-pnr sdf-pnr-report
+SDF_PNR_CORES ?= $(JOBS)
+SDF_PNR_RUN   := $(BUILD)/sdf_pnr
+sdf-pnr:
+	@test -n "$(FLOW_HOME)" || { echo "sdf-pnr: FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(SDF_PNR_RUN)
+	$(MAKE) -C $(SDF_PNR_RUN) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/flow/sdf/config.mk \
+	    REPO_ROOT=$(CURDIR) NUM_CORES=$(SDF_PNR_CORES) WORK_HOME=$(CURDIR)/$(SDF_PNR_RUN)
+	$(PYTHON) flow/report_pnr.py $(SDF_PNR_RUN) sdf_top
+
+sdf-pnr-report:
+	$(PYTHON) flow/report_pnr.py $(SDF_PNR_RUN) sdf_top
