@@ -172,6 +172,8 @@ pnr-report:
 
 # gl-test, gl-xreset: see tb/gl/gl.mk
 include tb/gl/gl.mk
+# sdf-gl-test, sdf-gl-xreset: see tb/sdf/gl/gl.mk
+-include tb/sdf/gl/gl.mk
 
 # ------------------------------------------------------------------ sdf synthesis and timing
 # sdf-synth: the stock flow's synthesis of sdf_top (two cores) and its cell count;
@@ -183,18 +185,25 @@ SDF_PLATFORM := ihp-sg13g2
 SDF_NETLIST  := $(SDF_SYNTH)/results/$(SDF_PLATFORM)/sdf_top/base/1_2_yosys.v
 SDF_STAT     := $(SDF_SYNTH)/reports/$(SDF_PLATFORM)/sdf_top/base/synth_stat.txt
 SDF_SLOW_LIB  = $(FLOW_HOME)/platforms/$(SDF_PLATFORM)/lib/sg13g2_stdcell_slow_1p08V_125C.lib
-sdf-synth:
+# The netlist depends on the RTL and the flow settings: a change removes the old run first, so
+# an old netlist is never reused (the gate-level checks of tb/sdf/gl/gl.mk take it too).
+$(SDF_NETLIST): $(SDF_SRC) rtl/sdf/sdf.f flow/sdf/config.mk flow/sdf/constraint.sdc
 	@test -n "$(FLOW_HOME)" || { echo "sdf-synth: FLOW_HOME is not set"; exit 1; }
+	rm -rf $(SDF_SYNTH)
 	@mkdir -p $(SDF_SYNTH)
 	$(MAKE) -C $(SDF_SYNTH) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/flow/sdf/config.mk \
 	    REPO_ROOT=$(CURDIR) NUM_CORES=2 WORK_HOME=$(CURDIR)/$(SDF_SYNTH) synth
+	@test -s $@ || { echo "sdf-synth: no netlist $@"; exit 1; }
+
+sdf-synth: $(SDF_NETLIST)
 	@cells=$$(awk '/^ +[0-9]+ +[^ ]+ +cells$$/ {print $$1}' $(SDF_STAT) | tail -1); \
 	  bufs=$$(awk '/^ +[0-9]+ +[^ ]+ +sg13g2_buf_/ {n += $$1} END {print n + 0}' $(SDF_STAT)); \
 	  flops=$$(awk '/^ +[0-9]+ +[^ ]+ +sg13g2_s?dfr/ {n += $$1} END {print n + 0}' $(SDF_STAT)); \
 	  area=$$(awk '/Chip area/ {print $$NF}' $(SDF_STAT) | tail -1); \
 	  test -n "$$cells" -a -n "$$area" \
 	    || { echo "sdf-synth: no cell count in $(SDF_STAT)"; exit 1; }; \
-	  echo "sdf-synth: sdf_top $$cells cells ($$bufs buffers, $$flops flops), $$area um2"
+	  echo "sdf-synth: sdf_top $$cells cells ($$bufs buffers, $$flops flops), $$area um2;" \
+	    "$$((cells - bufs)) cells without the buffers (see flow/sdf/config.mk)"
 
 sdf-sta: sdf-synth
 	@NETLIST=$(SDF_NETLIST) LIBERTY=$(SDF_SLOW_LIB) \
