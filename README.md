@@ -199,33 +199,40 @@ Measured figures (targets are the requirements'):
 
 ## Sigma-delta front end
 
-What runs and passes, each with the make target that shows it:
+Release 1.1 (specification version 2): fixed data-filter latency, staged live updates of
+offset, shift, thresholds and hysteresis, the comparator event filter, Manchester-coded
+modulator input, and the specification's gaps on clock-setting changes and reset release
+closed. What runs and passes, each with the make target that shows it:
 
-- Unit benches of all ten units against references written in the benches from the
-  specification (boxcar convolution, hysteresis and supervision rules, queue model, register
-  tables), directed and random, with bad settings, reset in operation and random initial
-  state (`make test`).
+- Unit benches of all twelve units against references written in the benches from the
+  specification (boxcar convolution, hysteresis, vote and supervision rules, a reference
+  Manchester decoder, queue model, register tables with the staged sets), directed and random,
+  with bad settings, reset in operation and random initial state (`make test`).
 - Top-level tests (`make sdf-top-tests`, part of `make test`): eight modulators with their own
-  clock mode, rate and phase; every stream sample, FIFO drop, live flag, status bit and
-  interrupt edge recomputed by the model from the run record and compared edge by edge; all
-  eight channels at clk/4 with ratio 4 and order 4 at once (no bit, no sample lost);
-  ratio 256 order 4 with saturation; sync alignment; comparator hysteresis with every trip at
-  the specified latency; clock loss; stuck data; FIFO overflow under back-pressure; illegal APB
-  accesses; reset mid-run; random runs. Three tests also run under Icarus 13.
+  clock mode (internal, external, Manchester), rate and phase; every stream sample, FIFO drop,
+  live flag, status bit and interrupt edge recomputed by the model from the run record and
+  compared edge by edge; all eight channels at clk/4 with ratio 4 and order 4 at once (no bit,
+  no sample lost); live threshold and offset writes at random times; glitchy comparator
+  streams through the event filter; Manchester at clk/8 on all eight channels and decode
+  errors; clock-setting changes; reset release; reset during an APB transfer; the random runs
+  with the synchronizer wrapper's metastability model on; ratio 256 order 4 with saturation;
+  sync alignment; clock loss; stuck data; FIFO overflow; illegal APB accesses. Six runs also
+  under Icarus 13, their records identical to Verilator's.
 - The model against `scipy.signal.lfilter` with the boxcar kernel raised to the order, orders
   1..4 and ratios 4 to 256, including the full-scale +2^32 window (`make model-test`).
 
 | figure | measured | target | make target |
 |---|---|---|---|
+| data-filter latency, every FIFO write of every test | 20 cycles after the window's last bit in every one (10,983 writes in the eight-channel clk/4 run); any other value fails the run | one fixed value, stated (specification 5.4: 20) | `make sdf-top-tests` |
 | samples delivered, eight channels at clk/4, ratio 4, order 4 | 10,983 bit-exact, 0 dropped | none lost | `make sdf-top-tests` |
-| comparator trip latency, every trip measured | c_k + 7 (flag), irq at c_k + 9, as specified | formula of the specification, 6.3 | `make sdf-top-tests` |
-| stream latency from the last bit of a window | at most 20 cycles | <= 24 | `make sdf-top-tests` |
-| Yosys generic cells, `sdf_top` flat | 38,449 | reported | `make elab` |
-| cells after the flow's synthesis (IHP SG13G2) | 107,642, of them 56,729 buffers, 6,792 flops | reported | `make sdf-synth` |
-| worst setup slack at 80 MHz, slow corner, before placement, data pins | +2.924 ns | >= 0 | `make sdf-sta` |
-| RTL line / branch coverage over `rtl/sdf/*.v`, unit and top runs (no exclusions) | 100 % / 100 %: 51 of 51 lines, 152 of 152 branches | 90 % | `make coverage` |
-| control properties proved by SymbiYosys: FIFO never drops silently and loses, duplicates or reorders nothing, APB access rules, comparator hysteresis (each also run as SVA in Verilator) | 19 | key properties | `make formal` |
-| one-line RTL mutants of the front end (5 control, 5 datapath) | 9 of 10 killed, 1 proved equivalent | survivors <= 2 waived | `make mutants` |
+| comparator trip latency, every trip measured | at the specification's edge: 7 cycles without the event filter, 8 with it; 472 trips through the vote, 58 clean-step trips against the trip-latency formula | formula of the specification, 6.4 | `make sdf-top-tests` |
+| Manchester input, all eight channels at clk/8 | 9,999 kbit/s on the slowest channel (80 Mbit/s in all), no decode error; 32 injected decode errors each flagged at its specified edge | clk/8 | `make sdf-top-tests` |
+| Yosys generic cells, `sdf_top` flat | 61,375 | reported | `make elab` |
+| cells after the flow's synthesis (IHP SG13G2) | 154,975, of them 81,771 buffers, 9,547 flops | reported | `make sdf-synth` |
+| worst setup slack at 80 MHz, slow corner, before placement, data pins | +2.009 ns | >= 0 | `make sdf-sta` |
+| RTL line / branch coverage over `rtl/sdf/*.v`, unit and top runs (no exclusions) | 100 % / 99.5 %: 86 of 86 lines, 211 of 212 branches (the miss: the metastability model's guard for seed 0); 17 of 17 new cover points | 90 % | `make coverage` |
+| proofs: FIFO never drops silently and loses, duplicates or reorders nothing; APB rules; comparator hysteresis; comb schedule; no mixed old and new set ever in force (each also run as SVA in Verilator) | 5 of 5 | key properties | `make formal` |
+| one-line RTL mutants of the front end (8 control, 7 datapath) | 14 killed, 1 proved equivalent | survivors <= 2 waived | `make mutants` |
 
 ## Envelope demodulator
 
