@@ -35,9 +35,10 @@ export PDN_TCL            = $(REPO_ROOT)/flow/pdn.tcl
 export PLACE_PINS_ARGS    = -exclude top:* -exclude bottom:* -exclude left:0-420 -exclude left:1020-1300
 export PLACE_DENSITY      = 0.55
 export HOLD_SLACK_MARGIN  = 0.1
-# Hold at the SRAM macro inputs is repaired again on the routed, extracted design, where the
-# global-route estimate fell about 0.4 ns short; per-corner sign-off figures after the final
-# report (flow/hold_eco.tcl, flow/corner_report.tcl).
-export POST_DETAIL_ROUTE_TCL = $(REPO_ROOT)/flow/hold_eco.tcl
+# Hold at the SRAM macro inputs is repaired to a larger margin after global route, where the
+# global-route estimate there is more optimistic than the extracted figure after detailed
+# route; detailed route then routes the delay cells in its one pass. Per-corner sign-off
+# figures after the final report (flow/hold_macro.tcl, flow/corner_report.tcl).
+export POST_GLOBAL_ROUTE_TCL = $(REPO_ROOT)/flow/hold_macro.tcl
 export POST_FINAL_REPORT_TCL = $(REPO_ROOT)/flow/corner_report.tcl
 export USE_FILL           = 1
