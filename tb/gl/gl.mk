@@ -18,11 +18,21 @@ GL_LIBS     := $(GL_CELLS)/sg13g2_stdcell.v $(GL_CELLS)/sg13g2_udp.v
 
 gl-netlist: $(GL_NETLIST)
 
-$(GL_NETLIST):
+# The netlist is remade whenever an RTL file of the trimmed list, an include file or a flow
+# setting is newer. The flow's synthesis does not follow include files or flow settings on
+# its own, so its results are removed first.
+GL_SYNTH_DIR := $(PNR_RUN)/results/ihp-sg13g2/usp_top/base
+GL_RTL       := rtl/usp_trimmed.f $(shell grep '^rtl/' rtl/usp_trimmed.f) \
+                $(wildcard rtl/include/*.vh rtl/include/trimmed/*.vh)
+GL_FLOW      := flow/config.mk flow/constraint.sdc
+
+$(GL_NETLIST): $(GL_RTL) $(GL_FLOW)
 	@test -n "$(FLOW_HOME)" || { echo "gl: FLOW_HOME is not set"; exit 1; }
 	@mkdir -p $(PNR_RUN)
+	rm -f $(GL_SYNTH_DIR)/1_*
 	$(MAKE) -C $(PNR_RUN) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/flow/config.mk \
 	    REPO_ROOT=$(CURDIR) NUM_CORES=$(PNR_CORES) WORK_HOME=$(CURDIR)/$(PNR_RUN) synth
+	@test -s $@ || { echo "gl: the flow wrote no netlist $@"; exit 1; }
 
 # The testbench files carry no timescale; the cell models set 1ns/10ps.
 $(GL_BUILD)/top.vvp: $(GL_NETLIST) $(GL_MODELS) $(TOP_TB_FILES) tb/gl/gl.mk
