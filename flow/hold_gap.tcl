@@ -1,7 +1,7 @@
 # Hold at the SRAM macro inputs at one stage of a make pnr run, for comparing the estimate of
 # each stage with the extracted figure after detailed route: per macro and corner the worst
-# hold path with its launch and capture clock trees expanded and net capacitances, and the
-# wire length of the macros' clock nets (in the log). Runs through the flow's run target in
+# hold path with its launch and capture clock trees expanded and net capacitances, the
+# capacitance of the macros' clock nets and their global-route length (in the log). Runs through the flow's run target in
 # the run folder, with USP_GAP_STAGE set to cts (placement estimate), grt (global-route
 # estimate) or route (extracted with the platform's rules):
 #   make -C build/pnr -f $FLOW_HOME/Makefile DESIGN_CONFIG=<repo>/flow/config.mk
@@ -59,8 +59,6 @@ foreach net_name [dict keys $macro_nets] {
   report_net -digits 4 $net_name >> $rpt
   if { $stage == "grt" } {
     report_wire_length -net $net_name -global_route
-  } elseif { $stage == "route" } {
-    report_wire_length -net $net_name -global_route -detailed_route
   }
 }
 usp_gap_line $rpt "end"
