@@ -1,9 +1,9 @@
 # Hold at the SRAM macro inputs at one stage of a make pnr run, for comparing the estimate of
 # each stage with the extracted figure after detailed route: per macro and corner the worst
-# hold path with its launch and capture clock trees expanded and net capacitances, the
-# capacitance of the macros' clock nets and their global-route length (in the log). Runs through the flow's run target in
-# the run folder, with USP_GAP_STAGE set to cts (placement estimate), grt (global-route
-# estimate) or route (extracted with the platform's rules):
+# hold paths with their launch and capture clock trees expanded and net capacitances, and
+# the capacitance of the macros' clock nets (their global-route length in the log). Runs
+# through the flow's run target in the run folder, with USP_GAP_STAGE set to cts (placement
+# estimate), grt (global-route estimate) or route (extracted with the platform's rules):
 #   make -C build/pnr -f $FLOW_HOME/Makefile DESIGN_CONFIG=<repo>/flow/config.mk
 #     REPO_ROOT=<repo> WORK_HOME=<repo>/build/pnr RUN_SCRIPT=<repo>/flow/hold_gap.tcl
 #     RUN_LOG_NAME_STEM=hold_gap_<stage> USP_GAP_STAGE=<stage> run
