@@ -58,15 +58,17 @@ def main(run, design):
         for stamp in re.findall(r"Elapsed time: ([\d:.]+)\[h:\]min:sec", read(log)):
             parts = [float(p) for p in stamp.split(":")]
             runtime += sum(v * 60 ** i for i, v in enumerate(reversed(parts)))
-    eco = re.findall(r"hold_eco: (before repair|after pass \d+), worst hold ([-\d.]+) ns",
-                     route_log)
+    grt_log = read(f"{run}/logs/{base}/5_1_grt.log")
+    macro = re.findall(r"hold_macro: ([^,]+, [^,]+), worst hold at (\d+) macro inputs ([-\d.]+) ns",
+                       grt_log)
 
     print(f"{'corner':8} {'setup WNS (ns)':>15} {'hold WNS (ns)':>14}   after detailed route,"
           " extracted")
     for corner in CORNERS:
         print(f"{corner:8} {fig[(corner, 'setup')]:+15.3f} {fig[(corner, 'hold')]:+14.3f}")
-    for when, slack in eco:
-        print(f"post-route hold repair, {when}: worst hold {float(slack):+.3f} ns (both corners)")
+    for when, count, slack in macro:
+        print(f"macro hold repair after global route, {when}: worst hold at {count} macro "
+              f"inputs {float(slack):+.3f} ns (estimate, both corners)")
     die_x, die_y = fig["die"]
     print(f"cells {int(fig['cells'][0])} + {int(fig['macros'][0])} macros, "
           f"cell area {fig['area'][0]:.0f} um2, design area {float(util[-1][0]):.0f} um2 "
