@@ -1,9 +1,10 @@
 # Hold at the SRAM macro inputs at one stage of a make pnr run, for comparing the estimate of
 # each stage with the extracted figure after detailed route: per macro and corner the worst
-# hold paths with their launch and capture clock trees expanded and net capacitances, and
-# the capacitance of the macros' clock nets (their global-route length in the log). Runs
-# through the flow's run target in the run folder, with USP_GAP_STAGE set to cts (placement
-# estimate), grt (global-route estimate) or route (extracted with the platform's rules):
+# hold paths with their launch and capture clock trees expanded and net capacitances, the
+# worst hold slack at each input, and the capacitance of the macros' clock nets (their
+# global-route length in the log). Runs through the flow's run target in the run folder,
+# with USP_GAP_STAGE set to cts (placement estimate), grt (global-route estimate) or route
+# (extracted with the platform's rules):
 #   make -C build/pnr -f $FLOW_HOME/Makefile DESIGN_CONFIG=<repo>/flow/config.mk
 #     REPO_ROOT=<repo> WORK_HOME=<repo>/build/pnr RUN_SCRIPT=<repo>/flow/hold_gap.tcl
 #     RUN_LOG_NAME_STEM=hold_gap_<stage> USP_GAP_STAGE=<stage> run
@@ -52,6 +53,14 @@ foreach inst [$block getInsts] {
       -group_path_count 3 -endpoint_path_count 1 >> $rpt
   }
   dict set macro_nets [[[$inst findITerm A_CLK] getNet] getName] 1
+  # worst hold slack over the corners at every constrained input, for comparing stages pin
+  # by pin
+  foreach pin $inputs {
+    set slack [get_property $pin slack_min]
+    if { $slack != "INF" && $slack < 1e29 } {
+      usp_gap_line $rpt [format "pin %s hold %.3f" [get_full_name $pin] $slack]
+    }
+  }
 }
 # the nets that reach the macros' clock pins: capacitance and wire length of this stage
 usp_gap_line $rpt "=== clock nets at the macros"
