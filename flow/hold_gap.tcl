@@ -4,7 +4,7 @@
 # worst hold slack at each input, and the capacitance of the macros' clock nets (their
 # global-route length in the log). Runs through the flow's run target in the run folder,
 # with USP_GAP_STAGE set to cts (placement estimate), grt (global-route estimate) or route
-# (extracted with the platform's rules):
+# (the final design with the parasitics the flow's final report extracted):
 #   make -C build/pnr -f $FLOW_HOME/Makefile DESIGN_CONFIG=<repo>/flow/config.mk
 #     REPO_ROOT=<repo> WORK_HOME=<repo>/build/pnr RUN_SCRIPT=<repo>/flow/hold_gap.tcl
 #     RUN_LOG_NAME_STEM=hold_gap_<stage> USP_GAP_STAGE=<stage> run
@@ -13,17 +13,14 @@ set stage $::env(USP_GAP_STAGE)
 switch $stage {
   cts { load_design 4_cts.odb 4_cts.sdc }
   grt { load_design 5_1_grt.odb 5_1_grt.sdc }
-  route { load_design 5_2_route.odb 5_1_grt.sdc }
+  route { load_design 6_final.odb 6_final.sdc }
   default { error "hold_gap: USP_GAP_STAGE must be cts, grt or route" }
 }
 set_propagated_clock [all_clocks]
 switch $stage {
   cts { estimate_parasitics -placement }
   grt { estimate_parasitics -global_routing }
-  route {
-    define_process_corner -ext_model_index 0 X
-    extract_parasitics -ext_model_file $::env(RCX_RULES)
-  }
+  route { read_spef $::env(RESULTS_DIR)/6_final.spef }
 }
 
 set rpt $::env(REPORTS_DIR)/hold_gap_$stage.rpt
