@@ -99,11 +99,16 @@ Each target covers every block:
 
 Release targets, not part of CI:
 
-- `make pnr` (`PNR_CORES` sets its cores): the OpenROAD flow on the engine, with a hold repair
-  on the routed and extracted design that routes the nets it touched again, then the sign-off
-  check `make pnr-report` (also alone on an existing run): it fails on a missing report or
-  section, an unrouted net, a router DRC violation, or negative setup or hold slack at the slow
-  (1.08 V) or fast (1.32 V) corner, and prints the figures below.
+- `make pnr` (`PNR_CORES` sets its cores): the OpenROAD flow on the engine, with an extra hold
+  margin at the SRAM macros' inputs only, repaired after global route (`flow/hold_macro.tcl`)
+  so that detailed route routes the delay cells in its one pass, then the sign-off check `make
+  pnr-report` (also alone on an existing run): it fails on a missing report or section, an
+  unrouted net, a router DRC violation, or negative setup or hold slack at the slow (1.08 V) or
+  fast (1.32 V) corner, and prints the figures below.
+- `make sdf-pnr`, `make sdf-pnr-report`: the same flow and sign-off check for `sdf_top`
+  (`flow/sdf/`); `make sdf-gl-test`, `make sdf-gl-xreset`: the front end's synthesized netlist
+  under Icarus with the IHP cell models, the top-level test `reset_mid` judged by the model's
+  scoreboard, and reset from unknown state with every output known (`tb/sdf/gl/`).
 - `make gl-test`, `make gl-xreset`: the flow's synthesized netlist of the engine under Icarus
   with the IHP cell models (no timing) and the project's models of the two SRAM macros
   (`tb/gl/`). `gl-test` runs the top-level test `dct_main` with 6 ticks, self-checked against
@@ -190,10 +195,10 @@ Measured figures (targets are the requirements'):
 | control properties proved by SymbiYosys (each also run as SVA in Verilator) | 28 | key properties | `make formal` |
 | one-line RTL mutants killed (15 control, 15 datapath) | 29 of 30, 1 waived | survivors <= 2 waived | `make mutants` |
 | 80 MHz, slow corner, before placement (data pins), trimmed build: worst path / stage D to the operand registers / stage D to the register file | +0.447 ns (loader address adder) / +6.569 ns / +4.753 ns | >= 0 | `make sta-pre` |
-| layout of the engine as it was before the rotating-register unit, 80 MHz on IHP SG13G2, after global route (estimate), worst over slow and fast corners | setup +1.80 ns, hold +0.10 ns | >= 0 | `make pnr` (not part of CI; `5_global_route.rpt`) |
-| 80 MHz, after detailed route, extracted with the platform's RC rules, before the post-route hold repair, worst over both corners | setup +1.99 ns, hold -0.128 ns (230 endpoints below the 0.1 ns repair margin) | >= 0 | `make pnr` (`5_2_route.log`, `hold_eco` lines) |
-| post-route hold repair | 217 delay cells, estimated worst hold +0.044 ns; no extracted figure after its re-route yet | >= 0 per corner | `make pnr`, `make pnr-report` |
-| routing before the hold repair | every net routed, 0 router DRC violations after two antenna passes (65 diodes); 34,278 instances incl. 5 macros on 1.8 x 1.3 mm | clean | `make pnr` |
+| layout of the current RTL (trimmed build), 80 MHz on IHP SG13G2, after detailed route, extracted, slow corner (1.08 V) | setup +1.968 ns, hold +0.443 ns, no violating endpoint | >= 0 | `make pnr`, `make pnr-report` (not part of CI) |
+| the same, fast corner (1.32 V) | setup +6.039 ns, hold +0.039 ns (a flop-to-flop path; worst at the macro inputs +0.220 ns), no violating endpoint | >= 0 | `make pnr`, `make pnr-report` |
+| routing | every net routed, 0 router DRC violations, 0 antenna violations (100 diodes); 35,267 cells + 5 macros, 58 % utilization, 1.80 x 1.30 mm | clean | `make pnr`, `make pnr-report` |
+| hold repair at the macro inputs after global route | 139 delay cells; estimated worst hold at the 259 macro inputs +0.116 ns before, +0.497 ns after; extracted after route +0.220 ns | >= 0 | `make pnr` (`5_1_grt.log`, `hold_macro` lines) |
 | synthesized netlist, top-level DCT test, 6 ticks (Icarus, cell models without timing) | 6 of 6 spectra bit-exact, 203 checks | pass | `make gl-test` |
 | synthesized netlist, reset from unknown state, 6 reset and 48 idle cycles | no unknown bit in 1,802 output checks | 0 | `make gl-xreset` |
 
@@ -343,21 +348,14 @@ Each line: what, and why.
   assertion support is partial); the Verilator builds run them.
 - In Verilator a flop with an asynchronous reset that is already low at time zero sees no reset
   edge until the first clock; the top-level bench enables the AXI checker after that edge.
-- Hold at 80 MHz is not yet closed after detailed route: extracted, the worst hold slack over
-  both corners is -0.128 ns at the SRAM macros' inputs (setup +1.99 ns). Methods tried: a
-  global `HOLD_SLACK_MARGIN` of 0.1 (-0.21 ns slow, -0.19 ns fast after route), 0.5 and 0.35
-  (both stop in CTS at the resizer's buffer limit, RSZ-0060), and a hold repair on the routed,
-  extracted design (`flow/hold_eco.tcl`), which inserts 217 delay cells (estimated +0.044 ns)
-  and routes only the nets it touched again; its incremental global route reports overflow
-  at the macro pin rows (now allowed), and its re-route has not yet been shown to reach zero
-  router violations (it was stopped at 910 violations and falling), so `make pnr-report` has
-  no sign-off figure after the repair. That layout is of the RTL before the rotating-register
-  unit and the RLAST-ended read bursts; the current RTL has not been laid out (a full run takes
-  over two hours here). `make pnr` is not part of CI.
-- The stage-D path of the engine grew by about 2.5 ns with the rotating-register mapping in
-  front of the register file; it keeps +6.6 ns before placement (`make sta-pre`), but the
-  layout figures above come from a run without that unit (see the hold line). The worst path
-  before placement is the loader's address adder at +0.45 ns.
+- Engine layout: the fast-corner hold slack is +0.039 ns on a flop-to-flop path, inside the
+  flow's 0.1 ns repair margin but thin; the extracted hold at the macro inputs came out 0.03 to
+  0.35 ns below the global-route estimate (the extracted clock tree to the launching flops is
+  faster than estimated by more than the branches to the macros), which the 0.4 ns macro-only
+  margin of `flow/hold_macro.tcl` covers in this run, not by construction. Routing uses Metal2
+  and Metal3 almost alone, and a full layout takes about three hours on this machine under
+  load. The worst path before placement is the loader's address adder at +0.45 ns
+  (`make sta-pre`).
 - Sigma-delta front end: modulator clocks outside the limits of specification 4.2 are not
   tested; there a new snapshot can overwrite one still waiting for the comb, so samples are
   lost or wrong and the fixed latency is not held, with no status bit (specification 4.2).
