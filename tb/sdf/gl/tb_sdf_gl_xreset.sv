@@ -11,7 +11,7 @@ module tb_sdf_gl_xreset;
   localparam [11:0] A_ID = 12'h000;
   localparam [11:0] A_FIFO_STAT = 12'h010;
   localparam [11:0] A_STATUS = 12'h020;
-  localparam [31:0] ID_VALUE = 32'h5344_4601;
+  localparam [31:0] ID_VALUE = 32'h5344_4602;  // specification 9.2, release 1.1
 
   reg            clk;
   reg            rst_n;

@@ -356,6 +356,15 @@ Each line: what, and why.
   and Metal3 almost alone, and a full layout takes about three hours on this machine under
   load. The worst path before placement is the loader's address adder at +0.45 ns
   (`make sta-pre`).
+- Sigma-delta front end layout: not signed off. `make sdf-pnr` ran on the release 1.0 RTL and
+  was stopped in detailed route (first pass 52,535 violations, the second under way) when the
+  run's processes were ended; its last figures are the global-route estimate, setup +1.69 ns
+  (slow) and hold +0.10 ns (fast), 65,440 nets routed. The release 1.1 RTL has not been laid
+  out. The hold repair at clock-tree synthesis inserted 7,212 buffers, since the SDC's 0.25 ns
+  clock uncertainty applies to hold as well. The flow's synthesis buffers (81,771 of 154,975
+  cells in `make sdf-synth`) come from the mapping script's buffering pass, not from the RTL;
+  `REMOVE_ABC_BUFFERS` in `flow/sdf/config.mk` removes them at floorplan, and the layout's
+  resizer buffers again where timing needs it.
 - Sigma-delta front end: modulator clocks outside the limits of specification 4.2 are not
   tested; there a new snapshot can overwrite one still waiting for the comb, so samples are
   lost or wrong and the fixed latency is not held, with no status bit (specification 4.2).
