@@ -416,5 +416,6 @@ Each line: what, and why.
   comparator have been synthesized and timed before placement only; none has a layout run.
   The alarm's slack before placement varied from +0.29 to +0.97 ns between two syntheses of
   nearly the same RTL; the demodulator's critical paths carry about 3 ns of fan-out buffering.
-  Both synthesized counts are dominated by buffers on the wide flop-storage read ports (the
-  alarm's 2.96 mm2, 132,399 of 242,704 cells).
+  Both synthesized counts are dominated by the buffers that the flow's mapping script puts on
+  every net of fan-out above about three, here mostly the wide flop-storage read ports (the
+  alarm: 132,399 of 242,704 cells, 2.96 mm2).
