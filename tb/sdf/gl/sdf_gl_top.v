@@ -32,6 +32,11 @@ module sdf_top (
   wire [7:0] sup_loss_q;
   wire [7:0] sup_stuck_q;
   wire [7:0] fifo_drop_q;
+  // release 1.1: live flags after the event filters, comb outputs, decode errors
+  wire [7:0] evf_hi;
+  wire [7:0] evf_lo;
+  wire [7:0] comb_valid_q;
+  wire [7:0] sup_mderr_q;
 
   sdf_gl_netlist u_gl (
       .clk          (clk),
@@ -100,4 +105,61 @@ module sdf_top (
   assign fifo_drop_q[6] = u_gl.\fifo_drop_q[6] ;
   assign fifo_drop_q[7] = u_gl.\fifo_drop_q[7] ;
 
+  assign evf_hi[0] = u_gl.\g_ch[0].u_evf_hi.evf_flag ;
+  assign evf_hi[1] = u_gl.\g_ch[1].u_evf_hi.evf_flag ;
+  assign evf_hi[2] = u_gl.\g_ch[2].u_evf_hi.evf_flag ;
+  assign evf_hi[3] = u_gl.\g_ch[3].u_evf_hi.evf_flag ;
+  assign evf_hi[4] = u_gl.\g_ch[4].u_evf_hi.evf_flag ;
+  assign evf_hi[5] = u_gl.\g_ch[5].u_evf_hi.evf_flag ;
+  assign evf_hi[6] = u_gl.\g_ch[6].u_evf_hi.evf_flag ;
+  assign evf_hi[7] = u_gl.\g_ch[7].u_evf_hi.evf_flag ;
+  assign evf_lo[0] = u_gl.\g_ch[0].u_evf_lo.evf_flag ;
+  assign evf_lo[1] = u_gl.\g_ch[1].u_evf_lo.evf_flag ;
+  assign evf_lo[2] = u_gl.\g_ch[2].u_evf_lo.evf_flag ;
+  assign evf_lo[3] = u_gl.\g_ch[3].u_evf_lo.evf_flag ;
+  assign evf_lo[4] = u_gl.\g_ch[4].u_evf_lo.evf_flag ;
+  assign evf_lo[5] = u_gl.\g_ch[5].u_evf_lo.evf_flag ;
+  assign evf_lo[6] = u_gl.\g_ch[6].u_evf_lo.evf_flag ;
+  assign evf_lo[7] = u_gl.\g_ch[7].u_evf_lo.evf_flag ;
+  assign comb_valid_q[0] = u_gl.\comb_valid_q[0] ;
+  assign comb_valid_q[1] = u_gl.\comb_valid_q[1] ;
+  assign comb_valid_q[2] = u_gl.\comb_valid_q[2] ;
+  assign comb_valid_q[3] = u_gl.\comb_valid_q[3] ;
+  assign comb_valid_q[4] = u_gl.\comb_valid_q[4] ;
+  assign comb_valid_q[5] = u_gl.\comb_valid_q[5] ;
+  assign comb_valid_q[6] = u_gl.\comb_valid_q[6] ;
+  assign comb_valid_q[7] = u_gl.\comb_valid_q[7] ;
+  assign sup_mderr_q[0] = u_gl.\g_ch[0].u_supervise.sup_mderr_q ;
+  assign sup_mderr_q[1] = u_gl.\g_ch[1].u_supervise.sup_mderr_q ;
+  assign sup_mderr_q[2] = u_gl.\g_ch[2].u_supervise.sup_mderr_q ;
+  assign sup_mderr_q[3] = u_gl.\g_ch[3].u_supervise.sup_mderr_q ;
+  assign sup_mderr_q[4] = u_gl.\g_ch[4].u_supervise.sup_mderr_q ;
+  assign sup_mderr_q[5] = u_gl.\g_ch[5].u_supervise.sup_mderr_q ;
+  assign sup_mderr_q[6] = u_gl.\g_ch[6].u_supervise.sup_mderr_q ;
+  assign sup_mderr_q[7] = u_gl.\g_ch[7].u_supervise.sup_mderr_q ;
+
+  // the synchronizer's first stage, probed as u_dut.u_sync.sync_meta_q: a named block
+  // stands in for the instance
+  generate
+    if (1) begin : u_sync
+      wire [16:0] sync_meta_q;
+      assign sync_meta_q[0]  = u_gl.\u_sync.sync_meta_q[0] ;
+      assign sync_meta_q[1]  = u_gl.\u_sync.sync_meta_q[1] ;
+      assign sync_meta_q[2]  = u_gl.\u_sync.sync_meta_q[2] ;
+      assign sync_meta_q[3]  = u_gl.\u_sync.sync_meta_q[3] ;
+      assign sync_meta_q[4]  = u_gl.\u_sync.sync_meta_q[4] ;
+      assign sync_meta_q[5]  = u_gl.\u_sync.sync_meta_q[5] ;
+      assign sync_meta_q[6]  = u_gl.\u_sync.sync_meta_q[6] ;
+      assign sync_meta_q[7]  = u_gl.\u_sync.sync_meta_q[7] ;
+      assign sync_meta_q[8]  = u_gl.\u_sync.sync_meta_q[8] ;
+      assign sync_meta_q[9]  = u_gl.\u_sync.sync_meta_q[9] ;
+      assign sync_meta_q[10] = u_gl.\u_sync.sync_meta_q[10] ;
+      assign sync_meta_q[11] = u_gl.\u_sync.sync_meta_q[11] ;
+      assign sync_meta_q[12] = u_gl.\u_sync.sync_meta_q[12] ;
+      assign sync_meta_q[13] = u_gl.\u_sync.sync_meta_q[13] ;
+      assign sync_meta_q[14] = u_gl.\u_sync.sync_meta_q[14] ;
+      assign sync_meta_q[15] = u_gl.\u_sync.sync_meta_q[15] ;
+      assign sync_meta_q[16] = u_gl.\u_sync.sync_meta_q[16] ;
+    end
+  endgenerate
 endmodule
