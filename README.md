@@ -232,6 +232,8 @@ closed. What runs and passes, each with the make target that shows it:
 | samples delivered, eight channels at clk/4, ratio 4, order 4 | 10,983 bit-exact, 0 dropped | none lost | `make sdf-top-tests` |
 | comparator trip latency, every trip measured | at the specification's edge: 7 cycles without the event filter, 8 with it; 472 trips through the vote, 58 clean-step trips against the trip-latency formula | formula of the specification, 6.4 | `make sdf-top-tests` |
 | Manchester input, all eight channels at clk/8 | 9,999 kbit/s on the slowest channel (80 Mbit/s in all), no decode error; 32 injected decode errors each flagged at its specified edge | clk/8 | `make sdf-top-tests` |
+| synthesized netlist of release 1.1, top-level test `reset_mid` (Icarus, IHP cell models without timing) | 1,283 samples, 96 trips, every fixed latency 20, judged by the model's scoreboard | pass | `make sdf-gl-test` (not part of CI) |
+| synthesized netlist, reset from unknown state | no unknown or wrong bit in 495 output checks | 0 | `make sdf-gl-xreset` (not part of CI) |
 | Yosys generic cells, `sdf_top` flat | 61,375 | reported | `make elab` |
 | cells after the flow's synthesis (IHP SG13G2) | 154,975, of them 81,771 buffers, 9,547 flops | reported | `make sdf-synth` |
 | worst setup slack at 80 MHz, slow corner, before placement, data pins | +2.009 ns | >= 0 | `make sdf-sta` |
