@@ -403,7 +403,9 @@ Each line: what, and why.
   the tap; thresholds have no reset and must be written before a channel is enabled.
 - Band-energy alarm: not tested: counter saturation and wrap (65,536 events), a fourth
   outstanding burst, EN changing between a spectrum's end and its decision, a protocol error on
-  a dropped stream spectrum at the top level; `bea_top` has no unit bench of its own.
+  a dropped stream spectrum at the top level.
+- Companion tops (`env_top`, `bea_top`, `lsc_top`, `lsc_usp_pair`) are wiring and have no unit
+  bench of their own; their top-level tests cover them.
 - Lockstep comparator: `lsc_fatal` is a single line and the diagnostic registers (STATUS,
   GSTICKY, FIRST_*, CYCLE) are single copies; the fault-check gates after the trees'
   disagreement OR stuck at "no fault" are latent (they hide only a second fault); the RTL does
