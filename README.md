@@ -394,8 +394,10 @@ Each line: what, and why.
   (specification 5.4, 9.4). Coefficients must be scaled per section (specification 5.2); the
   coefficient store has no reset and must be written before a channel uses its profile; the
   input FIRST flag is ignored, so a restart of the source does not restart the channel.
-- Envelope demodulator: STATUS, IRQ_SUM and `env_irq` are checked within a window of a few
-  edges after each event, not at the exact edge; the FIFO proof covers sample order, its
+- Envelope demodulator: its test plan's cover points are scoreboard figures that each top run
+  must reach (a run that misses one fails); it has no cover properties, so `make coverage`
+  reports line and branch figures only for `rtl/env/*.v`. STATUS, IRQ_SUM and `env_irq` are
+  checked within a window of a few edges after each event, not at the exact edge; the FIFO proof covers sample order, its
   Verilator twin does not (the unit tests check order against reference queues).
 - Band-energy alarm: the tap follows the engine's write pattern only: a second burst before B
   is not tracked (counted as an overlap), W beats before AWVALID give a short, bad burst, and
