@@ -117,6 +117,17 @@ module tb_env_regs;
     end
   endtask
 
+  // every channel's setting outputs against the model
+  task automatic check_settings(input string when);
+    for (int c = 0; c < 8; c++) begin
+      check(
+          regs_mode[2*c+:2] == m_cfg[c][1:0] && regs_prof[2*c+:2] == m_cfg[c][5:4] &&
+            regs_nbp[3*c+:3] == m_cfg[c][10:8] && regs_nlp[2*c+:2] == m_cfg[c][13:12] &&
+            regs_dm1[6*c+:6] == m_dec[c][5:0] && regs_shift[5*c+:5] == m_dec[c][12:8],
+          $sformatf("settings of channel %0d%s", c, when));
+    end
+  endtask
+
   int n_err, n_rd, n_wr, n_broken;
   initial begin
     int   broken;
@@ -208,13 +219,7 @@ module tb_env_regs;
       check(PREADY == 1, "PREADY");
       // nothing has acted yet: the write acts at the edge that ends the access phase
       check(regs_en == m_en && regs_start == 0, "regs_en before the access edge");
-      for (int c = 0; c < 8; c++) begin
-        check(
-            regs_mode[2*c+:2] == m_cfg[c][1:0] && regs_prof[2*c+:2] == m_cfg[c][5:4] &&
-              regs_nbp[3*c+:3] == m_cfg[c][10:8] && regs_nlp[2*c+:2] == m_cfg[c][13:12] &&
-              regs_dm1[6*c+:6] == m_dec[c][5:0] && regs_shift[5*c+:5] == m_dec[c][12:8],
-            $sformatf("settings of channel %0d before the access edge", c));
-      end
+      check_settings(" before the access edge");
       check(PSLVERR == e_err && PRDATA == (PWRITE ? 32'd0 : e_rd), $sformatf(
             "%s %03x data %08x strb %x: PRDATA %08x PSLVERR %b, model %08x %b",
             PWRITE ? "write" : "read",
@@ -269,13 +274,7 @@ module tb_env_regs;
       check(PRDATA == 0 && PSLVERR == 0, "PRDATA/PSLVERR after the access");
       check(regs_start == m_start, $sformatf("start %b, model %b", regs_start, m_start));
       check(regs_en == m_en, "regs_en");
-      for (int c = 0; c < 8; c++) begin
-        check(
-            regs_mode[2*c+:2] == m_cfg[c][1:0] && regs_prof[2*c+:2] == m_cfg[c][5:4] &&
-              regs_nbp[3*c+:3] == m_cfg[c][10:8] && regs_nlp[2*c+:2] == m_cfg[c][13:12] &&
-              regs_dm1[6*c+:6] == m_dec[c][5:0] && regs_shift[5*c+:5] == m_dec[c][12:8],
-            $sformatf("settings of channel %0d", c));
-      end
+      check_settings("");
       // idle cycles with random status pulses and levels
       repeat (urand(
           3
