@@ -585,7 +585,8 @@ of the cycle of the beat that causes them. RREADY is 0 in reset and 1 afterwards
 a loader burst, where it follows ``ldr_r_ready``. A fetch start while a burst is still
 outstanding issues its AR after that burst's last beat; the old burst's beats are accepted and
 dropped. A beat in the cycle of ``ctrl_fetch_close`` counts as late. A fetch closed before its
-AR was issued is cancelled (no AR).
+AR was issued is cancelled (no AR), and so is a start with a close in its own cycle (the
+frame-0 fetch judged by a tick in its start cycle).
 
 A burst is outstanding from the cycle after its AR handshake through its last beat. It ends at
 its first beat with RLAST or at its expected beat count (16 for a fetch, ``ldr_ar_len + 1`` for
@@ -784,7 +785,8 @@ tick, whichever comes first (``ctrl_fetch_close``); later beats are accepted and
 256 cycles cover 16 cycles before the first beat, 16 beats each with up to 8 wait cycles (160)
 and random AR ready with room to spare. Frame 0 is fetched when the controller arms; its start
 cycle (the first ARMED cycle) counts as its T, and a tick in that very cycle is accepted with
-its frame bad.
+its frame bad: that tick closes the frame-0 fetch in its start cycle, so its AR is never
+issued and the frame-1 fetch goes out at once.
 
 Overrun. A tick edge in T+1 .. T+L-1 is dropped and sets ``status_overrun``; the schedule does
 not move. Ticks outside ARMED and RUN are ignored. The frame number and channel advance only on

@@ -1,6 +1,7 @@
 # Sign-off figures per corner after the final report (POST_FINAL_REPORT_TCL of config.mk),
-# on the extracted parasitics the final report read: worst setup and hold slack and violating
-# endpoints per corner, unrouted signal nets, cells and area. flow/report_pnr.py reads it.
+# on the extracted parasitics the final report read: worst setup and hold slack per corner, the
+# same for paths from the inputs and to the outputs, unrouted signal nets, cells and area.
+# flow/report_pnr.py reads it.
 set usp_rpt $::env(REPORTS_DIR)/6_usp_signoff.rpt
 set usp_out [open $usp_rpt w]
 
@@ -15,6 +16,22 @@ foreach corner $::env(CORNERS) {
       error "corner_report: no constrained $check path at corner $corner"
     }
     puts $usp_out [format "slack %s %s %.3f" $corner $check [expr { $slack * 1e9 }]]
+  }
+  # Port paths apart (their minimum delays of the SDC): inputs to flops and macros, and flops
+  # to outputs; rst_n is a false path and has none.
+  set usp_inputs [all_inputs -no_clocks]
+  foreach {ports dir} [list $usp_inputs from [all_outputs] to] {
+    foreach {check min_max} {setup max hold min} {
+      set paths [find_timing_paths -$dir $ports -path_delay $min_max -scenes $scene \
+        -group_path_count 1 -sort_by_slack]
+      if { [llength $paths] == 0 } {
+        error "corner_report: no $check path $dir the ports at corner $corner"
+      }
+      # a path's slack property is in the SDC's unit (ns)
+      set slack [get_property [lindex $paths 0] slack]
+      puts $usp_out [format "slack %s %s_%s %.3f" $corner [expr { $dir == "from" ? "in" : "out" }] \
+        $check $slack]
+    }
   }
 }
 

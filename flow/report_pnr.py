@@ -1,12 +1,15 @@
 #!/usr/bin/env python3
 """Sign-off figures of a make pnr run (arguments: run folder, default build/pnr; design name).
 Fails on a missing report or section, an unrouted net, a router DRC violation, or negative
-setup or hold slack at either corner; prints the figures the README quotes."""
+setup or hold slack at either corner (all paths, and the port paths apart); prints the figures
+the README quotes."""
 import glob
 import re
 import sys
 
 CORNERS = ("slow", "fast")
+# all paths, then the paths from the inputs and to the outputs (their minimum port delays)
+CHECKS = ("setup", "hold", "in_setup", "in_hold", "out_setup", "out_hold")
 
 
 def fail(msg):
@@ -34,7 +37,7 @@ def main(run, design):
             fig[words[0]] = [float(w) for w in words[1:]]
         elif words and words[0] != "end":
             fail(f"unparsed line in 6_usp_signoff.rpt: {line!r}")
-    need = [(c, k) for c in CORNERS for k in ("setup", "hold")]
+    need = [(c, k) for c in CORNERS for k in CHECKS]
     need += ["unrouted", "cells", "macros", "area", "die"]
     missing = [str(k) for k in need if k not in fig]
     if missing:
@@ -66,6 +69,10 @@ def main(run, design):
           " extracted")
     for corner in CORNERS:
         print(f"{corner:8} {fig[(corner, 'setup')]:+15.3f} {fig[(corner, 'hold')]:+14.3f}")
+    for port, name in (("in", "from the inputs"), ("out", "to the outputs")):
+        for corner in CORNERS:
+            print(f"{corner:8} {fig[(corner, port + '_setup')]:+15.3f} "
+                  f"{fig[(corner, port + '_hold')]:+14.3f}   paths {name}")
     for when, count, slack in macro:
         print(f"macro hold repair after global route, {when}: worst hold at {count} macro "
               f"inputs {float(slack):+.3f} ns (estimate, both corners)")
@@ -78,7 +85,7 @@ def main(run, design):
 
     errors = []
     for corner in CORNERS:
-        for check in ("setup", "hold"):
+        for check in CHECKS:
             if fig[(corner, check)] < 0:
                 errors.append(f"{check} slack {fig[(corner, check)]:+.3f} ns at {corner}")
     if drc:

@@ -83,9 +83,9 @@ module usp_axi_rd (
 
   assign axrd_slot_free = !m_axi_arvalid && !axrd_rd_act_q;
 
-  // A start pulse is served in its own cycle when the slot is free; a close without a new
-  // start cancels a fetch that has not reached the AR channel yet.
-  assign axrd_fetch_req = ctrl_fetch_start || (axrd_fpend_q && !ctrl_fetch_close);
+  // A start pulse is served in its own cycle when the slot is free; a close cancels a fetch
+  // that has not reached the AR channel yet, a start in the same cycle included.
+  assign axrd_fetch_req = (ctrl_fetch_start || axrd_fpend_q) && !ctrl_fetch_close;
   assign axrd_fetch_addr = ctrl_fetch_start ? ctrl_fetch_addr : axrd_fpend_addr_q;
   assign axrd_fetch_bank = ctrl_fetch_start ? ctrl_fetch_bank : axrd_fpend_bank_q;
   assign axrd_issue_fetch = axrd_slot_free && axrd_fetch_req;
@@ -202,12 +202,10 @@ module usp_axi_rd (
         axrd_fpend_addr_q <= ctrl_fetch_addr;
         axrd_fpend_bank_q <= ctrl_fetch_bank;
       end
-      if (axrd_issue_fetch) begin
+      if (axrd_issue_fetch || ctrl_fetch_close) begin
         axrd_fpend_q <= 1'b0;
       end else if (ctrl_fetch_start) begin
         axrd_fpend_q <= 1'b1;
-      end else if (ctrl_fetch_close) begin
-        axrd_fpend_q <= 1'b0;
       end
       if (ctrl_fetch_start) begin
         axrd_fetch_done <= 1'b0;

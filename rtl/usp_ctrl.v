@@ -129,8 +129,9 @@ module usp_ctrl (
   assign ctrl_judged_bad = !(axrd_fetch_done && !axrd_fetch_err);
   assign ctrl_accept_bad = !ctrl_fetch_open_q ? ctrl_pf_bad_q :
       ctrl_fetch_start ? 1'b1 : ctrl_judged_bad;
-  assign ctrl_fetch_close = ctrl_fetch_open_q && !ctrl_fetch_start &&
-      (ctrl_judge_budget || ctrl_accept);
+  // A tick in the frame-0 start cycle closes that fetch in the same cycle: the read master
+  // then cancels the start, so no AR of a judged fetch delays the next frame's read.
+  assign ctrl_fetch_close = ctrl_fetch_open_q && (ctrl_judge_budget || ctrl_accept);
 
   // Channel of the frame after the prefetched one, and its slot offset (running sum).
   assign ctrl_chan_wrap = ({1'b0, ctrl_pf_chan_q} + 4'd1 >= ctrl_channels_q);
