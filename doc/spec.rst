@@ -110,12 +110,16 @@ cfg_out_base             in   32     spectrum slot of channel 0, multiple of 64
 cfg_frame_stride         in   32     bytes between channel slots, multiple of 64 (0 allowed)
 cfg_channels             in   4      channels 1..8; 0 and 9..15 are rejected
 result_valid             out  1      one-cycle pulse, exactly L cycles after the accepted tick
-result_frame_bad         out  1      with result_valid: the frame fetch failed, output is zero
+result_frame_bad         out  1      with result_valid: the frame fetch failed; the program
+                                     ran on an all-zero frame
 result_channel           out  3      with result_valid: channel of the frame
 result_sat               out  1      with result_valid: a saturation occurred in the frame
 status_ready             out  1      armed (state ARMED or RUN)
 status_busy              out  1      state CONFIG, LOAD, RUN or STOPPING
-status_err_code          out  4      error code (section 8), held until the next enable rise
+status_err_code          out  4      error code (section 8), set as the controller enters
+                                     ERROR: after the CONFIG cycle for CFG, and for a load
+                                     error once the remaining beats of the failing burst have
+                                     arrived; held until the next enable rise
 status_err_index         out  9      instruction index of the error, 0 for codes 1..3
 status_overrun           out  1      sticky: a tick was dropped while a frame ran
 status_sat               out  1      sticky: any saturation
@@ -297,7 +301,8 @@ after E1). LD of a bank marked bad returns 0.
 The register file, operand, product, accumulator and output registers persist between frames
 and are not reset. A program writes what it reads within the frame; the reference model
 reports a read of a register not yet written in the frame. MAC and ALU pointers, and all
-pipeline control bits, are reset to 0.
+their pipeline control bits, are reset to 0 by ``rst_n`` only; the pointers carry over from
+frame to frame and between enable sessions (programs set them with SET or PSET).
 
 4.8 Hardware loops
 ------------------
@@ -779,8 +784,9 @@ the controller is ARMED. That tick is accepted:
 
 Read budget. A fetch started for a tick at T is *good* when its last R beat is handshaken in a
 cycle ``<= T + USP_READ_BUDGET`` (256) and before the next accepted tick, with every beat OKAY,
-RID 0 and RLAST right; otherwise the bank is bad: it reads as zero, the frame result is all
-zero and ``result_frame_bad`` is set. The judgment is taken at T+257 or at the next accepted
+RID 0 and RLAST right; otherwise the bank is bad: it reads as zero (the shipped programs then
+give an all-zero result; LDI constants still reach a program's output) and ``result_frame_bad``
+is set. The judgment is taken at T+257 or at the next accepted
 tick, whichever comes first (``ctrl_fetch_close``); later beats are accepted and dropped.
 256 cycles cover 16 cycles before the first beat, 16 beats each with up to 8 wait cycles (160)
 and random AR ready with room to spare. Frame 0 is fetched when the controller arms; its start
@@ -793,15 +799,18 @@ not move. Ticks outside ARMED and RUN are ignored. The frame number and channel 
 accepted ticks.
 
 Spectrum write. At T+L the finished bank is queued to ``usp_axi_wr``. When a later tick would
-give the ALU an output bank whose drain is still active or queued, ``status_wr_err`` is set
-(the schedule does not move); B errors set it too.
+give the ALU an output bank whose drain is still active or queued (a B response in the cycle of
+that tick still counts), ``status_wr_err`` is set (the schedule does not move); B errors set it
+too.
 
 Enable. IDLE with ``enable`` high samples the pins, clears the sticky flags and the error code
 and enters CONFIG. CONFIG checks the pins (one cycle), then LOAD or ERROR. LOAD ends in ARMED
 (frame-0 fetch) or ERROR. ``enable`` low: ARMED goes to STOPPING; RUN finishes its frame
-(``result_valid`` fires) then STOPPING; LOAD aborts the loader then STOPPING; STOPPING waits for
-the loader and both AXI masters to go idle (the last spectrum is written), then IDLE. ERROR
-waits for ``enable`` low, then IDLE. Reset in any state returns to IDLE with all AXI valids low.
+(``result_valid`` fires), then STOPPING if enable is still low at T+L-1; LOAD aborts the loader
+(a loader AR may still rise up to 2 cycles after enable falls; its beats are received) then
+STOPPING; STOPPING waits for the loader and both AXI masters to go idle (the last spectrum is
+written), then IDLE. ERROR waits for ``enable`` low, then IDLE. Reset in any state returns to
+IDLE with all AXI valids low.
 
 =========  ===================================================================
 state      leaves on
@@ -809,8 +818,10 @@ state      leaves on
 IDLE       enable high -> CONFIG
 CONFIG     pins good -> LOAD; bad -> ERROR (CFG)
 LOAD       ldr_done -> ARMED; ldr_fail -> ERROR; enable low -> STOPPING
-ARMED      tick edge -> RUN; enable low -> STOPPING
-RUN        T+L-1 -> ARMED, or STOPPING if enable is low
+ARMED      enable low -> STOPPING (a tick edge in that cycle is ignored); tick edge
+           -> RUN
+RUN        T+L-1 -> STOPPING if enable is low in that cycle, else ARMED (a dip
+           that ends earlier is ignored)
 STOPPING   loader, axi_rd and axi_wr idle -> IDLE
 ERROR      enable low -> IDLE
 =========  ===================================================================
