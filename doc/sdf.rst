@@ -184,6 +184,8 @@ CLK.MAN  CLK.MODE  clock mode   bit clock
 taken at each rising edge, so a new MCLK_DIV acts from the next period. MCLK_EN 0 -> 1 written
 at edge *w* gives the first rising edge at *w + 1*. MCLK_EN 1 -> 0 lets the current period finish
 (high and low phase) and the output stays low; set again before that, it runs on seamlessly.
+A GCTRL write ending at edge *e* acts after it: whether a period starts at *e*, and its *H*,
+follow the MCLK_EN and MCLK_DIV in force before the write.
 
 Channel *c* samples at **s_k = e + CLK.SDLY** (0..127 clk cycles after the block's own rising
 edge), for every rising edge *e*. SDLY covers the isolator's round trip; with ``SDLY >= 2H`` the
@@ -289,9 +291,9 @@ CLK is structural: a write while the channel's CTRL.EN = 1 gets PSLVERR and chan
 * CKPOL in external mode: the edge detector compares the synchronized clock level and its
   previous level (both kept running with EN = 0) against the CKPOL in force in the same cycle,
   so the new polarity applies from the edge after the write: after the next enable the first
-  bit is taken at the first edge *f* of 4.2 with the new active level whose capture cycle has
-  EN = 1. A polarity change never makes an edge by itself: a level already active at the enable
-  is not an edge until the other level has been seen.
+  bit is taken at the first edge *f* of 4.2 with the new active level whose capture edge *c_k*
+  is after the write that sets EN. A polarity change never makes an edge by itself: a level
+  already active at the enable is not an edge until the other level has been seen.
 * CKPOL in Manchester mode selects the coding convention; MODE, MAN and MPER: the decoder is
   unlocked while EN = 0 and starts from step 1 of 4.3 with the new values at the next enable.
 * GCTRL.MCLK_DIV may change at any time (4.1): a new *H* acts from the next rising edge of
@@ -347,9 +349,9 @@ The filter runs while CTRL.EN and CTRL.DF_EN are 1. Bit 0 is the first bit whose
 cycle (the cycle after *c_k*) is one in which the filter runs and has started:
 
 * Start: EN and DF_EN become 1 with a CTRL write ending at edge *w*: bit 0 is the first bit with
-  ``c_k >= w`` (the capture itself starts at *w + 1* when EN rises in that write). With
-  CTRL.SYNC_EN = 1 at the start, the filter waits for the first sync event instead; a CTRL
-  write ending at *w* that clears SYNC_EN while it waits starts it as above (``c_k >= w``).
+  ``c_k >= w``, or ``c_k >= w + 1`` when that write raises EN. With CTRL.SYNC_EN = 1 at the
+  start, the filter waits for the first sync event instead; a CTRL write ending at *w* that
+  clears SYNC_EN while it waits starts it as above (``c_k >= w``).
 * Sync event: a rising edge on ``sdf_sync_in`` (first synchronizer flop high at edge *g*, low at
   *g - 1*) or a write of SYNC_CMD.SW_SYNC ending at edge *w*. ``regs_sync_pulse`` is high in the
   cycle after edge *g + 2* (pin) or *w* (software). Every channel whose filter runs and has
