@@ -254,7 +254,8 @@ mixed with those of the previous run.
 
 ``env_seq`` processes one sample at a time, in the order the samples entered the input FIFO,
 whatever their channel: there are no per-channel time slots. A sample of a channel whose CTRL.EN
-is 0 when ``env_seq`` takes it is dropped (1 cycle, no state change, no flag: the channel is
+is 0 when ``env_seq`` takes it (EN as it stood before that edge: a CTRL write acting at the take
+edge counts from the next sample) is dropped (1 cycle, no state change, no flag: the channel is
 off). Eight channels at 200 kS/s give one sample per 50 cycles on average; the longest
 configuration takes 44 cycles per sample (table 6.3), so the FIFO never fills at that rate
 (a burst of eight simultaneous samples is done in 352 cycles, before the next burst at 400).
@@ -599,7 +600,8 @@ that was not checked.
 * a write to CFG or DEC of a channel whose CTRL.EN is 1 (settings change only with the channel
   stopped);
 * a write to a coefficient of profile p while any channel with CTRL.EN = 1 has CFG.PROFILE = p,
-  or while ``env_seq`` holds a sample of profile p (at most 44 cycles after a stop);
+  or while ``env_seq`` holds a sample of profile p (from the edge that takes the sample through
+  its last cycle E, 6.2, as seen in the write's setup cycle; at most 44 cycles after a stop);
 * a write with CFG.MODE = 3, CFG.NBP > 4, CFG.NLP = 3 or DEC.SHIFT > 25.
 
 CTRL, IRQ_EN and STATUS (W1C) are writable at any time.
@@ -617,10 +619,11 @@ addr    register    access  fields                                              
 0x014   IRQ_EN      RW      15:0 enables, layout of STATUS                               0
 ======  ==========  ======  ===========================================================  ===========
 
-A status bit that sets in the edge of its W1C write stays set. SAT[c] sets at the edge after a
-``dec_sat_pulse_q[c]`` (a sample of c with a saturation event reaching ``env_dec``, or an
-output of c clamped by sat16); OVF[c] at the edge after ``out_drop_q[c]``. ``env_irq`` is a
-flop: ``OR(STATUS & IRQ_EN)``, one edge behind STATUS.
+A status bit that sets in the edge of its W1C write stays set. SAT[c] sets at the end of cycle
+E + 2 of a sample of c with a saturation event in the chain, and at the end of cycle E + 4 of
+the sample that completes an output of c clamped by sat16, with the output (cycle numbers of
+6.2; ``dec_sat_pulse_q[c]`` is high in those cycles); OVF[c] at the edge after
+``out_drop_q[c]``. ``env_irq`` is a flop: ``OR(STATUS & IRQ_EN)``, one edge behind STATUS.
 
 11.3 Channel registers, base 0x100 + 0x20 x c
 ---------------------------------------------
