@@ -1113,24 +1113,27 @@ channel's requests start at least 15 cycles apart.
 ==========  ===========================================================  ===================
 proof       what is proved                                               engine
 ==========  ===========================================================  ===================
-sdf_fifo    ``sdf_fifo`` with ``sdf_fifo_mem``, eight write ports: level k-induction
-            = samples written and not taken, <= 16; the i-th sample of   (yices)
-            an edge kept while level + i < 16, else its channel's drop
-            pulse and GAP; hold until ready; a freely chosen watched
-            sample reaches the head intact after exactly the samples
-            written before it (none lost, duplicated, passed)
+sdf_fifo    ``sdf_fifo`` with ``sdf_fifo_mem``, eight write ports:       k-induction
+            level = samples written and not taken, <= 16; the i-th       (yices)
+            sample of an edge kept while level + i < 16, else its
+            channel's drop pulse and GAP; hold until ready; a freely
+            chosen watched sample reaches the head intact after exactly
+            the samples written before it (none lost, duplicated,
+            passed)
 sdf_regs    ``sdf_regs`` against a register model of section 9 (both     k-induction
             channel blocks, staged sets, PEND): PREADY; PRDATA, PSLVERR  (bitwuzla)
             zero outside the access phase, PSLVERR exactly by 9.1; read
-            data; settings outputs, STATUS, STATUS2 (write one to clear)
-            follow the model; no change on PSLVERR; locks; ``sdf_irq``
+            data; settings outputs, STATUS, STATUS2 (write one to
+            clear) follow the model; no change on PSLVERR; locks;
+            ``sdf_irq``
 sdf_cmp     ``sdf_cmp``: flags change only at a compared output or on a  k-induction
             stop, 0 after a stop, and there follow the table of 6.2; v   (yices)
             is cut from the filter and free in ``|v| <= 32,768``
 sdf_comb    ``sdf_comb``: every request served in its slot, none lost    k-induction, depth
             or duplicated, every result out at its fixed latency         20 (yices)
-sdf_shadow  ``sdf_regs``: a staged set is in force only from a boundary, k-induction
-            a stop or a stopped write, never mixed with the old set      (bitwuzla)
+sdf_shadow  ``sdf_regs``: a staged set is in force only from a           k-induction
+            boundary, a stop or a stopped write, never mixed with the    (bitwuzla)
+            old set
 ==========  ===========================================================  ===================
 
 ``make mutants`` also runs the sigma-delta front end's fifteen one-line faults (``SC01`` ..
