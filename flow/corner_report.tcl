@@ -35,6 +35,13 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# Every input and output port carries an external delay (check_setup is 1 when none lacks one).
+if { [check_setup -no_input_delay -no_output_delay] } {
+  puts $usp_out "port_delays complete"
+} else {
+  puts $usp_out "port_delays missing"
+}
+
 set block [ord::get_db_block]
 set unrouted 0
 set cells 0

@@ -32,13 +32,16 @@ def main(run, design):
     for line in signoff.splitlines():
         words = line.split()
         if words[:1] == ["slack"] and len(words) == 4:
-            fig[(words[1], words[2])] = float(words[3])
+            # the sign is read from the text: a slack printed as -0.000 is negative
+            fig[(words[1], words[2])] = (float(words[3]), words[3].startswith("-"))
+        elif words[:1] == ["port_delays"] and len(words) == 2:
+            fig["port_delays"] = words[1]
         elif len(words) >= 2 and words[0] in ("unrouted", "cells", "macros", "area", "die"):
             fig[words[0]] = [float(w) for w in words[1:]]
         elif words and words[0] != "end":
             fail(f"unparsed line in 6_usp_signoff.rpt: {line!r}")
     need = [(c, k) for c in CORNERS for k in CHECKS]
-    need += ["unrouted", "cells", "macros", "area", "die"]
+    need += ["port_delays", "unrouted", "cells", "macros", "area", "die"]
     missing = [str(k) for k in need if k not in fig]
     if missing:
         fail(f"6_usp_signoff.rpt lacks {', '.join(missing)}")
@@ -68,11 +71,11 @@ def main(run, design):
     print(f"{'corner':8} {'setup WNS (ns)':>15} {'hold WNS (ns)':>14}   after detailed route,"
           " extracted")
     for corner in CORNERS:
-        print(f"{corner:8} {fig[(corner, 'setup')]:+15.3f} {fig[(corner, 'hold')]:+14.3f}")
+        print(f"{corner:8} {fig[(corner, 'setup')][0]:+15.3f} {fig[(corner, 'hold')][0]:+14.3f}")
     for port, name in (("in", "from the inputs"), ("out", "to the outputs")):
         for corner in CORNERS:
-            print(f"{corner:8} {fig[(corner, port + '_setup')]:+15.3f} "
-                  f"{fig[(corner, port + '_hold')]:+14.3f}   paths {name}")
+            print(f"{corner:8} {fig[(corner, port + '_setup')][0]:+15.3f} "
+                  f"{fig[(corner, port + '_hold')][0]:+14.3f}   paths {name}")
     for when, count, slack in macro:
         print(f"macro hold repair after global route, {when}: worst hold at {count} macro "
               f"inputs {float(slack):+.3f} ns (estimate, both corners)")
@@ -86,8 +89,11 @@ def main(run, design):
     errors = []
     for corner in CORNERS:
         for check in CHECKS:
-            if fig[(corner, check)] < 0:
-                errors.append(f"{check} slack {fig[(corner, check)]:+.3f} ns at {corner}")
+            slack, negative = fig[(corner, check)]
+            if negative:
+                errors.append(f"{check} slack {slack:+.3f} ns at {corner}")
+    if fig["port_delays"] != "complete":
+        errors.append("a port lacks its input or output delay")
     if drc:
         errors.append(f"{drc} router DRC violations")
     if fig["unrouted"][0]:
