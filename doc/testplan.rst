@@ -93,6 +93,12 @@ dct_ticks       dct_main         period exactly L; ticks one cycle early (T+L-1)
                                  interval L, channel order unbroken
 dct_budget      dct_main         last beat of fetches 2 and 7 exactly at T + 256 (good), of
                                  fetches 4 and 8 at T + 257 (bad, zero, on time; next good)
+dct_arm_tick    dct_main         tick in the first ARMED cycle T (the first status_ready
+                                 cycle), slave at the slowest the read budget covers (ARREADY
+                                 at once, 16 cycles before the first beat, 8 waits before
+                                 every beat): no AR for the frame-0 fetch, the frame-1 AR by
+                                 T+4 and its last beat by T+256; frame 0 bad and zero, the 16
+                                 later frames good and bit-exact, interval L in every frame
 dct_rd_err      dct_main         SLVERR, DECERR, EXOKAY, RID 1, RLAST early, RLAST missing on
                                  single fetches and SLVERR on the last beat of the next one:
                                  7 bad frames, all zero, neighbours good, schedule unchanged

@@ -27,6 +27,8 @@ module tb_top;
   // ------------------------------------------------------------ pins
   logic enable;
   logic frame_tick;
+  logic tick_gen;  // the tick generator's schedule
+  logic tick_force;  // a tick a scenario raises from a pin it sees (dct_arm_tick)
   logic [31:0] cfg_prog_base;
   logic [31:0] cfg_in_base;
   logic [31:0] cfg_out_base;
@@ -233,8 +235,10 @@ module tb_top;
   usp_tick_gen u_tick (
       .clk       (clk),
       .tb_cycle  (tb_cycle),
-      .frame_tick(frame_tick)
+      .frame_tick(tick_gen)
   );
+
+  assign frame_tick = tick_gen || tick_force;
 
   usp_interval_mon u_imon (
       .clk           (clk),
@@ -301,10 +305,49 @@ module tb_top;
   logic [31:0] in_base;
   logic [31:0] out_base;
   logic [31:0] stride;
+  // dct_arm_tick: the first ARMED cycle T and the cycle of the frame-1 AR handshake
+  logic arm_watch;
+  integer arm_t;
+  integer arm_ar1;
 
   // watchdog: a hung test fails
   always @(posedge clk) begin
     if (tb_cycle > max_cycles) $fatal(1, "tb_top: watchdog, %0d cycles", tb_cycle);
+  end
+
+  // dct_arm_tick: frame-read ARs up to the frame-1 AR. At a negedge the pins and tb_cycle are
+  // those of the next posedge, so this runs before the models sample the handshake.
+  always @(negedge clk) begin
+    if (arm_watch && arm_ar1 < 0) begin
+      if (m_axi_arvalid && m_axi_arready &&
+          !(m_axi_araddr >= u_mem.img_lo && m_axi_araddr < u_mem.img_hi)) begin
+        if (arm_t < 0)
+          $fatal(
+              1,
+              "tb_top: frame read at 0x%08h in cycle %0d, before the engine armed",
+              m_axi_araddr,
+              tb_cycle
+          );
+        if (m_axi_araddr == in_base)
+          $fatal(
+              1,
+              "tb_top: AR for channel 0's slot 0x%08h in T+%0d, before the frame-1 AR: the frame-0 fetch closed by the tick in its start cycle T = %0d was not cancelled (specification 6.8)",
+              m_axi_araddr,
+              tb_cycle - arm_t,
+              arm_t
+          );
+        if (m_axi_araddr != in_base + stride)
+          $fatal(
+              1,
+              "tb_top: first frame read after T at 0x%08h, channel 1's slot is 0x%08h",
+              m_axi_araddr,
+              in_base + stride
+          );
+        arm_ar1 = tb_cycle;
+      end else if (arm_t >= 0 && tb_cycle > arm_t + 4) begin
+        $fatal(1, "tb_top: no frame-1 AR by T+4 (T = %0d)", arm_t);
+      end
+    end
   end
 
   function automatic integer rand_range(input integer lo, input integer hi);
@@ -1088,6 +1131,86 @@ module tb_top;
     check_slots();
   endtask
 
+  // A tick in the first ARMED cycle T (status_ready first 1, frame_tick low in T-1) under the
+  // slowest slave the read budget covers (16 cycles before the first beat, 8 waits before each
+  // beat, ARREADY at once). Specification section 9: frame 0 is bad, and its fetch, closed in
+  // its start cycle, issues no AR (6.8); the frame-1 AR follows at once (by T+4) and its last
+  // beat lands inside T+256: frame 1 and every later frame good, interval L throughout.
+  task automatic scen_arm_tick();
+    integer waited;
+    integer width;
+    if (ticks < 2 * case_channels + 1) $fatal(1, "tb_top: dct_arm_tick needs 2 C + 1 ticks");
+    if (u_mem.first_lat_min != 16 || u_mem.first_lat_max != 16 || u_mem.beat_wait_min != 8 ||
+        u_mem.beat_wait_max != 8 || u_mem.ar_ready_pct != 100)
+      $fatal(1, "tb_top: dct_arm_tick needs +lat_min/max=16 +wait_min/max=8 +ready_pct=100");
+    // fetch 0 is cancelled: fetch and result numbers start at frame 1
+    u_sensor.fetch_first = 1;
+    u_sb.fetch_first = 1;
+    arm_t = -1;
+    arm_ar1 = -1;
+    arm_watch = 1'b1;
+    enable_on();
+    waited = 0;
+    @(negedge clk);
+    while (!status_ready) begin
+      if (status_err_code != USP_ERR_NONE)
+        $fatal(1, "tb_top: load failed, code %0d index %0d", status_err_code, status_err_index);
+      if (waited > 400000) $fatal(1, "tb_top: engine not ready after %0d cycles", waited);
+      check(!frame_tick, "frame_tick high before the engine armed");
+      waited = waited + 1;
+      @(negedge clk);
+    end
+    // the next posedge samples status_ready 1 for the first time: cycle T
+    arm_t = tb_cycle;
+    tick_force = 1'b1;
+    width = rand_range(1, u_tick.width_max);
+    repeat (width) @(negedge clk);
+    tick_force = 1'b0;
+    check(u_mem.load_next_addr == prog_base + 4 * img_words, "image not read to its end");
+    // frame 1 from T+L exactly (a tick in T+L is accepted), then periods L .. L+period_extra
+    u_tick.period_min = case_latency;
+    u_tick.period_max = case_latency + period_extra;
+    u_tick.start(arm_t + case_latency, ticks - 1);
+    waited = 0;
+    @(posedge clk);
+    while (!u_tick.done()) begin
+      if (waited > ticks * (case_latency + period_extra + 10) + 100)
+        $fatal(1, "tb_top: tick schedule did not finish");
+      waited = waited + 1;
+      @(posedge clk);
+    end
+    wait_drained();
+    stop_engine();
+    arm_watch = 1'b0;
+    u_sensor.fetch_first = 0;
+    u_sb.fetch_first = 0;
+    $display("tb_top: T %0d; frame-1 AR in T+%0d, its last beat in T+%0d (budget T+%0d)", arm_t,
+             arm_ar1 - arm_t, u_sb.f_last[1] - arm_t, USP_READ_BUDGET);
+    check(u_sb.tick_n >= 1 && u_sb.tick_at[0] == arm_t, "the tick in T was not accepted");
+    check(arm_ar1 > arm_t && arm_ar1 <= arm_t + 4, "frame-1 AR not within T+1 .. T+4");
+    check(u_sb.fetch_done_n == ticks + 1, $sformatf(
+          "%0d frame reads for %0d ticks and the prefetch after the last",
+          u_sb.fetch_done_n - 1,
+          ticks
+          ));
+    check(u_sb.f_last[1] <= arm_t + USP_READ_BUDGET && !u_sb.f_err[1], $sformatf(
+          "frame-1 read ends in T+%0d, budget T+%0d", u_sb.f_last[1] - arm_t, USP_READ_BUDGET));
+    check(
+        u_imon.interval_count == ticks && u_imon.dropped == 0, $sformatf(
+        "%0d frames ran, %0d dropped, %0d ticks sent", u_imon.interval_count, u_imon.dropped, ticks
+        ));
+    check(u_imon.int_min == case_latency && u_imon.int_max == case_latency, $sformatf(
+          "interval %0d .. %0d, L %0d", u_imon.int_min, u_imon.int_max, case_latency));
+    // result 0 is checked bad and zero by the scoreboard; every other frame must be good
+    check(u_sb.bad_results == 1 && u_sb.good_results == ticks - 1, $sformatf(
+          "%0d bad and %0d good frames, expected frame 0 bad and %0d good",
+          u_sb.bad_results,
+          u_sb.good_results,
+          ticks - 1
+          ));
+    check(u_sb.spectra == ticks, "not every frame's spectrum written");
+  endtask
+
   // ------------------------------------------------------------ main
   initial begin
     // Random power-up state: flops behind the reset synchronizer see no reset edge when the
@@ -1096,6 +1219,10 @@ module tb_top;
 `ifdef USP_TB_SVA
     $assertoff(0, tb_top.u_dut);
 `endif
+    tick_force = 1'b0;
+    arm_watch = 1'b0;
+    arm_t = -1;
+    arm_ar1 = -1;
     rst_n = 1'b1;
     #1;
     rst_n = 1'b0;
@@ -1169,6 +1296,7 @@ module tb_top;
     else if (test_name == "stray_beat") scen_stray_beat();
     else if (test_name == "late_drain") scen_late_drain();
     else if (test_name == "drain_queue") scen_drain_queue();
+    else if (test_name == "dct_arm_tick") scen_arm_tick();
     else scen_frames();
     u_sb.final_check();
     finish_pass();

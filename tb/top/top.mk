@@ -12,7 +12,7 @@ TOP_SVA_CHECKERS := tb/checkers/usp_axi_chk.sv tb/checkers/usp_rot_chk.sv
 TOP_SVA_DEPS := tb/top/tb_top_sva.sv tb/top/tb_latency_sva.sv tb/top/tb_top_cover.sv \
                 $(TOP_SVA_CHECKERS)
 TOP_RTL_INC  := $(wildcard rtl/include/*.vh rtl/include/*/*.vh)
-TOP_ICARUS_TESTS := dct_main dct_budget dct_reset bad_reg drain_queue
+TOP_ICARUS_TESTS := dct_main dct_budget dct_reset bad_reg drain_queue dct_arm_tick
 TOP_ICARUS_CMP := dct_main
 TOP_RUNS     := $(foreach m,$(MASKS),$(foreach t,$(TOP_TESTS),top-run/$(m)/$(t)))
 TOP_IVL_RUNS := $(addprefix top-ivl/,$(TOP_ICARUS_TESTS))

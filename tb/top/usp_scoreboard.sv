@@ -48,6 +48,9 @@ module usp_scoreboard #(
   integer dump_fd;
   logic wr_err_late_ok;  // a late drain may set status_wr_err too
   logic late_prefix;  // the test stalls a late drain through the whole later frame
+  // number of the run's first fetch with an AR: the frames before it are bad (a tick in the
+  // frame-0 start cycle cancels fetch 0, specification sections 6.8 and 9)
+  integer fetch_first;
 
   // ------------------------------------------------------------ state
   integer fetch_done_n;
@@ -96,7 +99,7 @@ module usp_scoreboard #(
 
   task automatic clear_run();
     integer i;
-    fetch_done_n = 0;
+    fetch_done_n = fetch_first;
     tick_n = 0;
     result_n = 0;
     pend_head = 0;
@@ -163,6 +166,7 @@ module usp_scoreboard #(
     late_prefix_max = 0;
     strays = 0;
     late_prefix = 1'b0;
+    fetch_first = 0;
     for (i = 0; i < 8; i = i + 1) slot_known[i] = 1'b0;
     checks = 0;
     fetch_done_n = 0;
@@ -179,7 +183,7 @@ module usp_scoreboard #(
   function automatic integer judge_fetch(input integer n);
     integer verdict;
     verdict = 0;
-    if (n >= fetch_done_n || n >= tick_n) begin
+    if (n < fetch_first || n >= fetch_done_n || n >= tick_n) begin
       verdict = 1;
     end else if (f_err[n]) begin
       verdict = 1;

@@ -27,6 +27,9 @@ module usp_sensor #(
   logic [31:0] img_hi;
   integer channels;
   integer frames;
+  // number of the run's first fetch with an AR: the fetches before it are cancelled (a tick in
+  // the frame-0 start cycle cancels fetch 0, specification sections 6.8 and 9)
+  integer fetch_first;
   logic [31:0] frame_words[0:MAX_WORDS-1];  // frames.hex: channel c, frame f at (c*F + f)*16
 
   // ------------------------------------------------------------ state
@@ -53,11 +56,12 @@ module usp_sensor #(
     fetch_data = data;
   endfunction
 
-  // New engine run: fetch numbering starts again and every slot gets its first frame.
+  // New engine run: fetch numbering starts again and every slot gets the frame of its first
+  // fetch from fetch_first on.
   task automatic restart();
-    fetch_ar_count = 0;
-    fetch_done_count = 0;
-    fill_next = 0;
+    fetch_ar_count = fetch_first;
+    fetch_done_count = fetch_first;
+    fill_next = fetch_first;
     fill_left = (stride == 0) ? 1 : channels;
   endtask
 
@@ -72,6 +76,7 @@ module usp_sensor #(
     img_hi = 0;
     channels = 1;
     frames = 1;
+    fetch_first = 0;
     checks = 0;
     fetch_ar_count = 0;
     fetch_done_count = 0;
@@ -86,8 +91,8 @@ module usp_sensor #(
       bd_wr_en   <= 1'b0;
       bd_wr_addr <= 32'd0;
       bd_wr_data <= 512'd0;
-      fetch_ar_count   = 0;
-      fetch_done_count = 0;
+      fetch_ar_count   = fetch_first;
+      fetch_done_count = fetch_first;
     end else begin
       bd_wr_en <= 1'b0;
       is_fetch = !(m_axi_araddr >= img_lo && m_axi_araddr < img_hi);
@@ -107,9 +112,10 @@ module usp_sensor #(
         checks = checks + 1;
       end
       if (fill_left != 0) begin
-        // initial contents: slot c holds fetch c (stride 0: one shared slot holds fetch 0)
+        // initial contents: slot c holds the first fetch of channel c from fetch_first on
+        // (stride 0: one shared slot holds fetch fetch_first)
         bd_wr_en   <= 1'b1;
-        bd_wr_addr <= slot_addr(fill_next);
+        bd_wr_addr <= slot_addr(fill_next % channels);
         bd_wr_data <= fetch_data(fill_next);
         fill_next = fill_next + 1;
         fill_left = fill_left - 1;
