@@ -109,6 +109,13 @@ dct_enable      dct_main         enable falls mid-frame (frame finishes, spectru
                                  STOPPING to IDLE, overrun held), tick in IDLE ignored; re-rise
                                  reloads, clears flags, frames restart at channel 0 frame 0;
                                  fall in ARMED; fall during LOAD (abort, no fetch); re-run
+dct_fir_reload  dct_fir          two programs of different L in one simulation, checkers
+                                 on: the DCT (2 channels, 9 frames, L 559), enable low until
+                                 IDLE, the FIR image at 0x8F80 (3 channels, 9 frames, L 283,
+                                 saturating frames), then the DCT again (4 frames); each
+                                 load's spectra bit-exact against its own case files (the
+                                 FIR's in ``load1/``) and every interval equal to the L of
+                                 the program loaded
 cfg_err         dct_main         cfg_channels 0, 9, 15; in_base + 0x20; out_base + 4; stride
                                  0x50; prog_base + 2 and + 1: CFG index 0 within 20 cycles, no
                                  bus read, ticks ignored, code held; then a good configuration

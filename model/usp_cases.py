@@ -6,7 +6,9 @@ Writes OUTDIR/image.hex, frames.hex, expect.hex, flags.hex and case.txt. Frames 
 in the engine's round-robin order (frame number n is channel n mod C, frame n div C); the
 expected spectra come from the instruction-set simulator run in that order on one engine and
 are asserted equal to the integer models of model/usp_math.py. case.txt also carries the
-expected load result (error code and index) under the trimmed and the all-ones link mask.
+expected load result (error code and index) under the trimmed and the all-ones link mask. A
+case of RELOADS (several programs loaded one after another) writes one such set per load, load
+k >= 1 in OUTDIR/load<k>.
 """
 
 import os
@@ -173,6 +175,20 @@ def frames_fir_main(rng, channels, frames):
     return out
 
 
+def frames_fir_mixed(rng, channels, frames):
+    """The FIR recipes in turn, a saturating frame first: short runs see every kind."""
+    taps = fir_taps()
+    makers = [
+        lambda r: frame_fir_saturating(r, taps),
+        frame_noise,
+        frame_tone,
+        frame_fir_step,
+        frame_square,
+        frame_bearing,
+    ]
+    return [makers[n % len(makers)](rng) for n in range(channels * frames)]
+
+
 def frames_zero(rng, channels, frames):
     del rng
     return [frame_const(0) for _ in range(channels * frames)]
@@ -250,6 +266,17 @@ CASES = {
     "bad_rsz": ("fir", 1, 1, 21, frames_zero, None, header_rsz_over),
 }
 
+# Several loads in one simulation (specification section 9: every enable rise loads the image
+# at cfg_prog_base again, and L belongs to the program loaded). Load 0 is written to OUTDIR,
+# load k to OUTDIR/load<k>, each a complete case of one program; OUTDIR/case.txt also gives the
+# number of loads. Rows as in CASES, without corruptions.
+RELOADS = {
+    "dct_fir": (
+        ("dct", 2, 3, 22, frames_dct_mixed),
+        ("fir", 3, 3, 23, frames_fir_mixed),
+    ),
+}
+
 # Expected load result per mask (trimmed, full), by error name; the index is checked against the
 # corrupted word.
 EXPECTED_ERRORS = {
@@ -309,8 +336,33 @@ def by_channel(items, channels, frames):
 
 
 def generate(case, outdir):
-    """Writes one case into outdir; returns a dict of its case.txt values."""
-    program, channels, frames, seed, recipe, corrupt, corrupt_header = CASES[case]
+    """Writes one case into outdir; returns a dict of its case.txt values (of load 0 for a
+    case of RELOADS, with "loads" and the list of every load's values under "load_info")."""
+    if case in RELOADS:
+        return generate_reloads(case, outdir)
+    return generate_one(case, CASES[case], outdir)
+
+
+def generate_reloads(case, outdir):
+    """Writes each load of a RELOADS case (load 0 in outdir, load k in outdir/load<k>)."""
+    loads = RELOADS[case]
+    infos = []
+    for k, row in enumerate(loads):
+        subdir = outdir if k == 0 else os.path.join(outdir, "load%d" % k)
+        infos.append(generate_one("%s/load%d" % (case, k), tuple(row) + (None, None), subdir))
+    if len(set(info["L"] for info in infos)) < 2:
+        raise AssertionError("%s: the loads do not differ in L" % case)
+    with open(os.path.join(outdir, "case.txt"), "a", encoding="ascii") as handle:
+        handle.write("loads %d\n" % len(loads))
+    info = dict(infos[0])
+    info["loads"] = len(loads)
+    info["load_info"] = infos
+    return info
+
+
+def generate_one(case, row, outdir):
+    """Writes the case of one CASES row into outdir; returns a dict of its case.txt values."""
+    program, channels, frames, seed, recipe, corrupt, corrupt_header = row
     words, coef0, coef1, rsz = load_program(program)
     bad_index = 0
     if corrupt is not None:
@@ -376,11 +428,12 @@ def generate(case, outdir):
 
 
 def main(argv):
-    if len(argv) != 3 or (argv[1] not in CASES and argv[1] != "all"):
-        sys.stderr.write("usage: %s CASE|all OUTDIR\ncases: %s\n" % (argv[0], " ".join(CASES)))
+    names = list(CASES) + list(RELOADS)
+    if len(argv) != 3 or (argv[1] not in names and argv[1] != "all"):
+        sys.stderr.write("usage: %s CASE|all OUTDIR\ncases: %s\n" % (argv[0], " ".join(names)))
         return 2
     if argv[1] == "all":
-        for case in CASES:
+        for case in names:
             generate(case, os.path.join(argv[2], case))
     else:
         generate(argv[1], argv[2])

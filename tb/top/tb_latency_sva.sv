@@ -1,6 +1,8 @@
 // Concurrent-SVA twin of the frame latency proof (formal/latency_props.sv, F1..F4), bound to
 // usp_ctrl in the top-level Verilator build. The counter-based form takes L from the case
-// (exp_latency, set by the test; 0 leaves the checker off). The counts are reported at the end.
+// (exp_latency, set by the test for the image at cfg_prog_base; 0 leaves the checker off) and
+// holds it through each load, as the proof holds its program. The counts are reported at the
+// end.
 module usp_latency_chk (
     input logic       clk,
     input logic       rst_n,
@@ -12,8 +14,16 @@ module usp_latency_chk (
 );
   `include "usp_defs.vh"
 
-  integer exp_latency;  // L of the case (set by the test)
+  integer exp_latency;  // L of the image at cfg_prog_base (set by the test)
   initial exp_latency = 0;
+
+  // L is a property of the image loaded (sections 4.8 and 9), and every enable rise leaves IDLE
+  // to load again: lat_l_q follows exp_latency in IDLE (and in reset) and holds from the moment
+  // the controller leaves IDLE until it is back, so each load is held to its own L.
+  integer lat_l_q;
+  always_ff @(posedge clk) begin
+    if (!rst_n || ctrl_state == USP_ST_IDLE) lat_l_q <= exp_latency;
+  end
 
   // Accepted tick (section 9): a rising frame_tick while ARMED with enable high; the tick
   // history restarts with reset, as the controller's does. lat_since_q counts the cycles since
@@ -30,8 +40,8 @@ module usp_latency_chk (
   logic   lat_due;  // cycle T+L
   assign lat_tick_edge = frame_tick && !lat_tick_q;
   assign lat_accept = (ctrl_state == USP_ST_ARMED) && enable && lat_tick_edge;
-  assign lat_in_frame = lat_frame_q && (lat_since_q < exp_latency);
-  assign lat_due = lat_frame_q && (lat_since_q == exp_latency);
+  assign lat_in_frame = lat_frame_q && (lat_since_q < lat_l_q);
+  assign lat_due = lat_frame_q && (lat_since_q == lat_l_q);
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lat_tick_q <= 1'b0;
@@ -58,23 +68,22 @@ module usp_latency_chk (
 
   // F1 result_valid rises in T+L for an accepted tick at T, and in no other cycle.
   a_result_at_l :
-  assert property (@(posedge clk) disable iff (!rst_n || exp_latency == 0)
+  assert property (@(posedge clk) disable iff (!rst_n || lat_l_q == 0)
       (lat_due |-> result_valid) and (result_valid |-> lat_due))
-  else
-    $error("latency: result_valid %0d in T+%0d, L = %0d", result_valid, lat_since_q, exp_latency);
+  else $error("latency: result_valid %0d in T+%0d, L = %0d", result_valid, lat_since_q, lat_l_q);
   // F2 In T+1 .. T+L-1 the controller is in RUN, so a tick edge there is not accepted.
   a_run_in_frame :
-  assert property (@(posedge clk) disable iff (!rst_n || exp_latency == 0)
+  assert property (@(posedge clk) disable iff (!rst_n || lat_l_q == 0)
       lat_in_frame |-> (ctrl_state == USP_ST_RUN))
   else $error("latency: state %0d in cycle T+%0d of a frame", ctrl_state, lat_since_q);
   // F3 A tick edge dropped in T+1 .. T+L-1 sets status_overrun, and nothing else sets it.
   a_drop_overrun :
-  assert property (@(posedge clk) disable iff (!rst_n || exp_latency == 0)
+  assert property (@(posedge clk) disable iff (!rst_n || lat_l_q == 0)
       (lat_drop_q |-> status_overrun) and ((status_overrun && !lat_overrun_q) |-> lat_drop_q))
   else $error("latency: status_overrun %0d after a dropped tick %0d", status_overrun, lat_drop_q);
   // F4 In T+L the controller is ARMED again if enable was high in T+L-1.
   a_armed_at_l :
-  assert property (@(posedge clk) disable iff (!rst_n || exp_latency == 0)
+  assert property (@(posedge clk) disable iff (!rst_n || lat_l_q == 0)
       (result_valid && lat_enable_q) |-> (ctrl_state == USP_ST_ARMED))
   else $error("latency: state %0d at result_valid with enable high", ctrl_state);
 
@@ -84,14 +93,14 @@ module usp_latency_chk (
   int unsigned lat_drops = 0;
   int unsigned lat_at_l_accepts = 0;
   always_ff @(posedge clk) begin
-    if (rst_n && exp_latency != 0) begin
+    if (rst_n && lat_l_q != 0) begin
       if (lat_due && result_valid) lat_results <= lat_results + 1;
       if (lat_in_frame && lat_tick_edge) lat_drops <= lat_drops + 1;
       if (lat_due && lat_accept) lat_at_l_accepts <= lat_at_l_accepts + 1;
     end
   end
   final begin
-    $display("latency check: %0d results at T+L, L = %0d", lat_results, exp_latency);
+    $display("latency check: %0d results at T+L, L = %0d", lat_results, lat_l_q);
     $display("latency check: %0d ticks dropped in a frame, %0d accepted at T+L", lat_drops,
              lat_at_l_accepts);
   end

@@ -420,7 +420,9 @@ module tb_top;
     u_sensor.img_hi = prog_base + 4 * img_words;
   endtask
 
-  // Pins and models for a channel count and the current bases.
+  // Pins and models for a channel count and the current bases. The interval monitor and the
+  // bound checkers take the N and L of the case read last, the image the next enable rise loads
+  // (the checkers hold them from the controller leaving IDLE to its return).
   task automatic apply_cfg(input integer channels);
     cfg_prog_base <= prog_base;
     cfg_in_base <= in_base;
@@ -436,6 +438,11 @@ module tb_top;
     u_sb.channels = case_channels;
     u_sb.frames = case_frames;
     u_imon.latency = case_latency;
+`ifdef USP_TB_SVA
+    u_dut.u_top_inv_chk.prog_count = prog_count;
+    u_dut.u_top_inv_chk.exp_latency = case_latency;
+    u_dut.u_ctrl.u_latency_chk.exp_latency = case_latency;
+`endif
   endtask
 
   task automatic set_bus_timing();
@@ -807,6 +814,91 @@ module tb_top;
     stop_engine();
   endtask
 
+  // Programs of different L in one simulation (sections 4.8 and 9: every enable rise loads the
+  // image at cfg_prog_base, and L belongs to the program loaded): the case's load 0, enable low
+  // to IDLE, load 1 (its case in <case>/load1, its image at +prog_base2, in memory beside the
+  // first from the start) with its own channel count, then load 0 again. Each load's spectra
+  // against its own case files and each interval equal to its own program's L, checkers on.
+  task automatic scen_reload();
+    string reload_dir;
+    string key;
+    string text;
+    integer fd;
+    integer loads;
+    integer words1;
+    integer i;
+    integer load;
+    integer from;
+    integer runs;
+    integer sat_from;
+    integer lat[0:2];
+    logic [31:0] base[0:2];
+    reload_dir = case_dir;
+    // the case holds two loads (its case.txt says how many the generator wrote)
+    loads = 0;
+    fd = $fopen({reload_dir, "/case.txt"}, "r");
+    if (fd == 0) $fatal(1, "tb_top: cannot open %s/case.txt", reload_dir);
+    while (!$feof(
+        fd
+    )) begin
+      if ($fscanf(fd, "%s %s\n", key, text) == 2 && key == "loads")
+        void'($sscanf(text, "%d", loads));
+    end
+    $fclose(fd);
+    check(loads == 2, $sformatf("case %s has %0d loads, the scenario runs 2", reload_dir, loads));
+    base[0] = prog_base;
+    base[1] = arg_hex("prog_base2", 32'h0000_8F80);  // crosses a 4 KB boundary too
+    base[2] = prog_base;
+    read_hex({reload_dir, "/load1/image.hex"}, words1);
+    check(base[1] >= prog_base + 4 * img_words || base[1] + 4 * words1 <= prog_base,
+          "the two images overlap");
+    check(base[1] + 4 * words1 <= in_base && base[1][1:0] == 2'b00,
+          "the second image is not below the frame slots and word aligned");
+    for (i = 0; i < words1; i = i + 1) u_mem.mem[{2'b00, base[1][31:2]}+i] = hex_buf[i];
+    for (load = 0; load < 3; load = load + 1) begin
+      if (load > 0) begin
+        // if/else, not ?: (Icarus 13 does not take strings through ?:)
+        if (load == 1) case_dir = {reload_dir, "/load1"};
+        else case_dir = reload_dir;
+        read_case();
+        prog_base = base[load];
+        u_mem.img_lo = prog_base;
+        u_mem.img_hi = prog_base + 4 * img_words;
+        u_sensor.img_lo = prog_base;
+        u_sensor.img_hi = prog_base + 4 * img_words;
+        apply_cfg(case_channels);
+      end
+      lat[load] = case_latency;
+      runs = (load == 2) ? 4 : ticks;
+      from = u_imon.interval_count;
+      sat_from = u_sb.sat_results;
+      enable_on();
+      wait_ready();
+      run_ticks(runs, rand_range(300, 400));
+      stop_engine();
+      u_sb.final_check();
+      check(u_imon.interval_count - from == runs, $sformatf(
+            "load %0d: %0d frames for %0d ticks", load, u_imon.interval_count - from, runs));
+      for (i = from; i < u_imon.interval_count; i = i + 1) begin
+        check(u_imon.intervals[i] == case_latency, $sformatf(
+              "load %0d (%s): frame %0d interval %0d, the program's L %0d",
+              load,
+              case_program,
+              i - from,
+              u_imon.intervals[i],
+              case_latency
+              ));
+      end
+      if (case_program == "fir") check(u_sb.sat_results > sat_from, "no saturating FIR frame ran");
+      $display("tb_top: load %0d: %s at 0x%08h, %0d channels, %0d frames, every interval %0d",
+               load, case_program, prog_base, case_channels, runs, case_latency);
+    end
+    check(lat[0] != lat[1] && lat[2] == lat[0], "the loads do not alternate between two L");
+    check(u_sb.bad_results == 0 && u_sb.good_results == u_imon.interval_count,
+          "a frame went bad with a clean bus");
+    check_slots();
+  endtask
+
   // Bad configuration pins: CFG, no bus traffic; then a good configuration runs.
   task automatic scen_cfg_err();
     integer variant;
@@ -1136,9 +1228,6 @@ module tb_top;
     apply_cfg(case_channels);
     set_bus_timing();
 `ifdef USP_TB_SVA
-    u_dut.u_top_inv_chk.prog_count = prog_count;
-    u_dut.u_top_inv_chk.exp_latency = case_latency;
-    u_dut.u_ctrl.u_latency_chk.exp_latency = case_latency;
     // stray R beats are sent on purpose (also the rest of a burst after an early RLAST)
     u_dut.u_axi_chk.stray_ok = (test_name == "stray_beat" || test_name == "dct_rd_err");
     // stores meet a drain still open in the late-drain tests
@@ -1164,6 +1253,7 @@ module tb_top;
     else if (test_name == "dct_load_err") scen_load_err();
     else if (test_name == "dct_reset") scen_reset();
     else if (test_name == "dct_enable") scen_enable();
+    else if (test_name == "dct_fir_reload") scen_reload();
     else if (test_name == "cfg_err") scen_cfg_err();
     else if (test_name == "rlast_enable") scen_rlast_enable();
     else if (test_name == "stray_beat") scen_stray_beat();

@@ -1,7 +1,7 @@
 // Bound checkers of the top-level test that only the Verilator build compiles: the AXI4 master
 // checker on the usp_top pins, the rotating-base checker on usp_rot, and engine invariants on the
-// usp_top unit wiring (bank roles, fixed interval, distinct write-port destinations, PC inside
-// the program).
+// usp_top unit wiring (bank roles, fixed interval in each load, distinct write-port destinations,
+// PC inside the program).
 module usp_top_inv_chk (
     input logic        clk,
     input logic        rst_n,
@@ -23,8 +23,8 @@ module usp_top_inv_chk (
 );
   `include "usp_defs.vh"
 
-  integer prog_count;  // instruction count N of the loaded image (set by the test)
-  integer exp_latency;  // L of the case (set by the test)
+  integer prog_count;  // instruction count N of the image at cfg_prog_base (set by the test)
+  integer exp_latency;  // L of that image (set by the test)
   logic   late_drain_ok;  // a test that lets a drain run late lets stores meet it
 
   initial begin
@@ -33,7 +33,21 @@ module usp_top_inv_chk (
     late_drain_ok = 1'b0;
   end
 
-  // cycles since ctrl_seq_start (cycle T+1); result_valid comes in T+L
+  // N and L belong to the image loaded (specification sections 4.8 and 9): every enable rise
+  // leaves IDLE for CONFIG and LOAD, so they follow the test's values while the controller is
+  // in IDLE (or in reset) and hold from the moment it leaves IDLE until it is back.
+  integer chk_n_q;
+  integer chk_l_q;
+  always @(posedge clk) begin
+    if (!rst_n || ctrl_state == USP_ST_IDLE) begin
+      chk_n_q <= prog_count;
+      chk_l_q <= exp_latency;
+    end
+  end
+
+  // cycles since ctrl_seq_start (cycle T+1); result_valid comes in T+L. The reference interval
+  // is the first of each load: it is taken afresh after reset and whenever the controller is
+  // in IDLE, so that the next enable rise may load a program of another L.
   logic   chk_frame_q;
   integer chk_since_q;
   integer chk_first_q;
@@ -41,17 +55,20 @@ module usp_top_inv_chk (
     if (!rst_n) begin
       chk_frame_q <= 1'b0;
       chk_since_q <= 0;
-    end else if (ctrl_seq_start) begin
-      chk_frame_q <= 1'b1;
-      chk_since_q <= 1;
-    end else if (result_valid) begin
-      chk_frame_q <= 1'b0;
-      if (chk_first_q == 0) chk_first_q <= chk_since_q;
-    end else if (chk_frame_q) begin
-      chk_since_q <= chk_since_q + 1;
+      chk_first_q <= 0;
+    end else begin
+      if (ctrl_seq_start) begin
+        chk_frame_q <= 1'b1;
+        chk_since_q <= 1;
+      end else if (result_valid) begin
+        chk_frame_q <= 1'b0;
+        if (chk_first_q == 0) chk_first_q <= chk_since_q;
+      end else if (chk_frame_q) begin
+        chk_since_q <= chk_since_q + 1;
+      end
+      if (ctrl_state == USP_ST_IDLE) chk_first_q <= 0;
     end
   end
-  initial chk_first_q = 0;
 
   a_result_in_frame :
   assert property (@(posedge clk) disable iff (!rst_n) result_valid |-> chk_frame_q)
@@ -60,12 +77,15 @@ module usp_top_inv_chk (
   a_interval_fixed :
   assert property (@(posedge clk) disable iff (!rst_n)
       result_valid && chk_first_q != 0 |-> chk_since_q == chk_first_q)
-  else $error("top: frame interval %0d differs from the first %0d", chk_since_q, chk_first_q);
+  else
+    $error(
+        "top: frame interval %0d differs from the first %0d of this load", chk_since_q, chk_first_q
+    );
 
   a_interval_is_l :
   assert property (@(posedge clk) disable iff (!rst_n)
-      result_valid && exp_latency != 0 |-> chk_since_q == exp_latency - 1)
-  else $error("top: seq_start to result_valid %0d, L - 1 = %0d", chk_since_q, exp_latency - 1);
+      result_valid && chk_l_q != 0 |-> chk_since_q == chk_l_q - 1)
+  else $error("top: seq_start to result_valid %0d, L - 1 = %0d", chk_since_q, chk_l_q - 1);
 
   a_result_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) result_valid |=> !result_valid)
@@ -96,9 +116,8 @@ module usp_top_inv_chk (
   else $error("top: two write ports name one register");
 
   a_pc_in_program :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      seq_valid_d |-> {23'd0, seq_pc_d} < prog_count)
-  else $error("top: PC %0d outside the program of %0d instructions", seq_pc_d, prog_count);
+  assert property (@(posedge clk) disable iff (!rst_n) seq_valid_d |-> {23'd0, seq_pc_d} < chk_n_q)
+  else $error("top: PC %0d outside the program of %0d instructions", seq_pc_d, chk_n_q);
 
   a_state_legal :
   assert property (@(posedge clk) disable iff (!rst_n) ctrl_state <= USP_ST_STOPPING)
