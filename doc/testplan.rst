@@ -567,8 +567,11 @@ axi_rd_mut                              close and late beats, reset mid-burst; e
                                         ends, next burst at once), no RLAST on the last beat,
                                         stray beats while idle and after a fetch is done
                                         (accepted, one axrd_stray pulse each, bank and flags
-                                        unchanged), the rest of a cut burst sent anyway; AXI
-                                        checker bound
+                                        unchanged), the rest of a cut burst sent anyway; no AR
+                                        for a fetch closed before its AR nor for a start with
+                                        a close in its cycle, slot free or busy (old burst
+                                        drains), a start with the slot free has its AR in the
+                                        next cycle; AXI checker bound
 axi_wr          usp_axi_wr              drains, queue of one, dropped third request, B errors
 validate        usp_validate            the model's vectors (with RSZ) under both masks,
                                         priority order, rule ROT at every RSZ 0..32
@@ -579,7 +582,10 @@ loader_abort                            4 KB splits, coefficient counts 0..1,024
                                         give HEADER; ROT at first, middle and last word
 ctrl            usp_ctrl                every edge of the timeline of section 9 cycle by cycle;
                                         axrd_stray in every state sets status_rd_fault, held
-                                        in IDLE, cleared on leaving IDLE for CONFIG
+                                        in IDLE, cleared on leaving IDLE for CONFIG; a tick in
+                                        the first ARMED cycle closes the frame-0 fetch with its
+                                        start (frame 0 bad, frame-1 start in the next cycle);
+                                        checker ``usp_ctrl_chk`` bound
 rst_sync        usp_rst_sync            asynchronous assert, release after two edges
 ==============  ======================  ======================================================
 
@@ -591,13 +597,20 @@ top-level Verilator run (``make top-tests``).
 ==============  ================================  ==================  ==============================
 proof           properties                        engine              concurrent-SVA twin
 ==============  ================================  ==================  ==============================
-axi_rd          P1..P5 AR hold, one burst,        abc pdr             ``formal_sva_axi_rd``
-                ARLEN, 4 KB, RREADY while idle
+axi_rd          P1..P7 AR hold, one burst,        abc pdr             ``formal_sva_axi_rd``
+                ARLEN, 4 KB, RREADY while idle,
+                no AR after a close (a start
+                with a close in its cycle
+                included), AR in the cycle after
+                a start with the slot free
 axi_wr          P1..P5 AW and W hold, WLAST, one  abc pdr             ``formal_sva_axi_wr``
                 burst, WSTRB
-ctrl            C1..C5 tick accept, result        abc pdr             ``formal_sva_ctrl``
+ctrl            C1..C6 tick accept, result        abc pdr             ``formal_sva_ctrl``
                 pulse, fill bank, state codes,
-                no start while busy
+                no start while busy, an accepted
+                tick closes the open fetch in
+                its cycle (the frame-0 start
+                cycle included)
 seq             S1..S3 IR zero, END valid, valid  abc pdr             ``formal_sva_seq``
                 while busy
 seq_stack       S4 loop stack room, programs of   smtbmc yices,       ``formal_sva_seq``

@@ -1,5 +1,7 @@
-// Formal property wrapper of usp_axi_rd (specification sections 6.8 and 10): AR handshake
-// hold, one read burst outstanding, ARLEN range, no 4 KB crossing, RREADY high while idle.
+// Formal property wrapper of usp_axi_rd (specification sections 6.8, 9 and 10): AR handshake
+// hold, one read burst outstanding, ARLEN range, no 4 KB crossing, RREADY high while idle, no
+// AR for a closed fetch (a start with a close in its own cycle included), a start with the
+// slot free presents its AR in the next cycle.
 // Each property is one expression over hand-kept history registers; assumptions constrain
 // the inputs only. The concurrent-SVA twin is tb/checkers/usp_axi_rd_formal_sva.sv.
 module axi_rd_props (
@@ -93,6 +95,7 @@ module axi_rd_props (
   logic        prev_ar_wait;  // ARVALID high and ARREADY low in the previous cycle
   logic [56:0] prev_ar_payload;
   logic [56:0] ar_payload;
+  logic        prev_ldr_req;
 
   assign ar_payload = {
     m_axi_araddr,
@@ -111,6 +114,7 @@ module axi_rd_props (
     prev_rst_n      <= rst_n;
     prev_ar_wait    <= m_axi_arvalid && !m_axi_arready;
     prev_ar_payload <= ar_payload;
+    prev_ldr_req    <= ldr_ar_req;
   end
 
   // ------------------------------------------------------------ bus model
@@ -146,6 +150,36 @@ module axi_rd_props (
         env_rd_beat_q <= env_rd_done ? 4'd0 : env_rd_beat_q + 4'd1;
       end
     end
+  end
+
+  // Fetch requests (sections 6.8 and 9): a close cancels a fetch whose AR has not been
+  // presented, and a close in the cycle of a start cancels that start. From a close until
+  // the next start without a close no fetch AR may be presented; one presented already (AR
+  // waiting for ARREADY) is not new. A new AR in a cycle with a loader request in it or in
+  // the cycle before may be the loader's and is left out.
+  logic env_fetch_none_q;
+  logic new_ar;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      env_fetch_none_q <= 1'b1;
+    end else if (ctrl_fetch_close) begin
+      env_fetch_none_q <= 1'b1;
+    end else if (ctrl_fetch_start) begin
+      env_fetch_none_q <= 1'b0;
+    end
+  end
+  assign new_ar = m_axi_arvalid && !(prev_rst_n && prev_ar_wait);
+
+  // A start without a close while no AR is presented, no burst is outstanding and the loader
+  // does not request: the slot is free for it.
+  logic        start_free;
+  logic        prev_start_free;
+  logic [31:0] prev_start_addr;
+  assign start_free = ctrl_fetch_start && !ctrl_fetch_close && !ldr_ar_req && !m_axi_arvalid &&
+      (env_rd_cnt_q == 2'd0);
+  always_ff @(posedge clk) begin
+    prev_start_free <= start_free;
+    prev_start_addr <= ctrl_fetch_addr;
   end
 
   // ------------------------------------------------------------ assumptions (inputs only)
@@ -185,5 +219,18 @@ module axi_rd_props (
   // outstanding, so a stray beat is taken.
   p_rready :
   assert property (@(posedge clk) !(rst_n && prev_rst_n) || (env_rd_cnt_q != 2'd0) || m_axi_rready);
+  // P6 Sections 6.8 and 9: no AR for a fetch closed before its AR was presented, nor for a
+  // start with a close in its own cycle (the frame-0 fetch judged by a tick in its start
+  // cycle), whether the slot was free or busy at that start.
+  p_no_ar_closed :
+  assert property (@(posedge clk)
+      !(rst_n && env_fetch_none_q && new_ar && !ldr_ar_req && !prev_ldr_req));
+  // P7 Sections 6.8 and 9: a start without a close while no AR is presented and no burst is
+  // outstanding presents its 16-beat AR at its address in the next cycle (the frame-1 fetch
+  // after a cancelled frame-0 start goes out at once).
+  p_ar_at_once :
+  assert property (@(posedge clk)
+      !(past_valid && rst_n && prev_rst_n && prev_start_free) ||
+      (m_axi_arvalid && (m_axi_araddr == prev_start_addr) && (m_axi_arlen == 8'd15)));
 
 endmodule

@@ -1,7 +1,8 @@
 // Formal property wrapper of usp_ctrl (specification sections 6.11 and 9): tick accept only in
 // ARMED, single-cycle result pulse, fill bank apart from the compute bank while a fetch is
-// live, legal state codes, no sequencer start while it is busy. The sequencer is an abstract
-// environment; loader, AXI masters, pins and flags are free inputs.
+// live, legal state codes, no sequencer start while it is busy, an accepted tick closes the
+// open fetch in its own cycle. The sequencer is an abstract environment; loader, AXI masters,
+// pins and flags are free inputs.
 // The concurrent-SVA twin is tb/checkers/usp_ctrl_formal_sva.sv.
 module ctrl_props (
     input logic        clk,
@@ -155,8 +156,10 @@ module ctrl_props (
   end
 
   // Live fetch (sections 6.8 and 9): from ctrl_fetch_start until ctrl_fetch_close or the
-  // next start; the fill bank is the bank given at the start. Beats in a close or start
-  // cycle are dropped by usp_axi_rd, so those cycles do not write the old fill bank.
+  // next start; the fill bank is the bank given at the start. A close in the start cycle
+  // judges that fetch there (the frame-0 fetch with a tick in its start cycle): usp_axi_rd
+  // cancels it, so it is never live. Beats in a close or start cycle are dropped by
+  // usp_axi_rd, so those cycles do not write the old fill bank.
   logic env_fetch_live_q;
   logic env_fetch_bank_q;
   logic env_fetch_writes;
@@ -164,14 +167,31 @@ module ctrl_props (
     if (!rst_n) begin
       env_fetch_live_q <= 1'b0;
       env_fetch_bank_q <= 1'b0;
-    end else if (ctrl_fetch_start) begin
-      env_fetch_live_q <= 1'b1;
-      env_fetch_bank_q <= ctrl_fetch_bank;
-    end else if (ctrl_fetch_close) begin
-      env_fetch_live_q <= 1'b0;
+    end else begin
+      if (ctrl_fetch_start) begin
+        env_fetch_bank_q <= ctrl_fetch_bank;
+      end
+      if (ctrl_fetch_close) begin
+        env_fetch_live_q <= 1'b0;
+      end else if (ctrl_fetch_start) begin
+        env_fetch_live_q <= 1'b1;
+      end
     end
   end
   assign env_fetch_writes = env_fetch_live_q && !ctrl_fetch_start && !ctrl_fetch_close;
+
+  // Accepted tick (section 9): a rising frame_tick while ARMED with enable high; the tick
+  // history restarts with reset, as the controller's does.
+  logic env_tick_q;
+  logic env_accept;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      env_tick_q <= 1'b0;
+    end else begin
+      env_tick_q <= frame_tick;
+    end
+  end
+  assign env_accept = (ctrl_state == USP_ST_ARMED) && enable && frame_tick && !env_tick_q;
 
   // ------------------------------------------------------------ assumptions (inputs only)
   // Verification starts from reset.
@@ -206,5 +226,11 @@ module ctrl_props (
   // C5 No sequencer start while the sequencer is busy.
   p_seq_start_idle :
   assert property (@(posedge clk) !rst_n || !ctrl_seq_start || !seq_busy);
+  // C6 Section 9: the judgment of an open fetch is taken at the next accepted tick, so a tick
+  // accepted while a fetch is open or starting closes it in that cycle; a tick in the frame-0
+  // start cycle (the first ARMED cycle) closes the frame-0 fetch with its start pulse.
+  p_close_on_accept :
+  assert property (@(posedge clk)
+      !(rst_n && env_accept && (ctrl_fetch_start || env_fetch_live_q)) || ctrl_fetch_close);
 
 endmodule

@@ -1,9 +1,12 @@
 // Frame controller checker (spec sections 6.11 and 9): legal states and transitions, tick
-// acceptance only from ARMED, result_valid timing against seq_end_d, one-cycle pulses and
-// input bank roles (the compute bank is never the bank a running fetch fills).
+// acceptance only from ARMED, result_valid timing against seq_end_d, one-cycle pulses, input
+// bank roles (the compute bank is never the bank a running fetch fills) and the judgment of
+// an open fetch at an accepted tick, in the frame-0 fetch's start cycle too.
 module usp_ctrl_chk (
     input logic       clk,
     input logic       rst_n,
+    input logic       enable,
+    input logic       frame_tick,
     input logic [2:0] ctrl_state,
     input logic       result_valid,
     input logic       ctrl_seq_start,
@@ -26,7 +29,9 @@ module usp_ctrl_chk (
     else if (chk_up_cnt_q != 4'hF) chk_up_cnt_q <= chk_up_cnt_q + 4'd1;
   end
 
-  // Fill bank of the fetch in flight, from its start through the cycle of its close.
+  // Fill bank of the fetch in flight, from its start through the cycle of its close. A close
+  // in the start cycle judges that fetch at once (section 9: a tick in the frame-0 start
+  // cycle); the read master cancels it, so it is not in flight afterwards.
   logic chk_fetch_act_q;
   logic chk_fill_bank_q;
   logic fill_bank_now;
@@ -35,13 +40,22 @@ module usp_ctrl_chk (
     if (!rst_n) begin
       chk_fetch_act_q <= 1'b0;
       chk_fill_bank_q <= 1'b0;
-    end else if (ctrl_fetch_start) begin
-      chk_fetch_act_q <= 1'b1;
-      chk_fill_bank_q <= ctrl_fetch_bank;
-    end else if (ctrl_fetch_close) begin
-      chk_fetch_act_q <= 1'b0;
+    end else begin
+      if (ctrl_fetch_start) chk_fill_bank_q <= ctrl_fetch_bank;
+      if (ctrl_fetch_close) chk_fetch_act_q <= 1'b0;
+      else if (ctrl_fetch_start) chk_fetch_act_q <= 1'b1;
     end
   end
+
+  // Accepted tick (section 9): a tick edge while ARMED with enable high; the tick history
+  // restarts with reset, as the controller's does.
+  logic chk_tick_q;
+  logic chk_accept;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) chk_tick_q <= 1'b0;
+    else chk_tick_q <= frame_tick;
+  end
+  assign chk_accept = ctrl_state == USP_ST_ARMED && enable && frame_tick && !chk_tick_q;
 
   function automatic logic legal_step(input logic [2:0] prev, input logic [2:0] cur);
     if (prev == cur) legal_step = (cur != USP_ST_CONFIG);
@@ -123,6 +137,13 @@ module usp_ctrl_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       (chk_fetch_act_q || ctrl_fetch_start) && !axrd_fetch_done |-> ctrl_ibank_sel != fill_bank_now)
   else $error("CTRL: the input compute bank is the bank being filled");
+
+  // Section 9: the judgment is taken at the next accepted tick, so an accepted tick closes the
+  // fetch in flight in its own cycle, the frame-0 fetch in its start cycle included.
+  a_close_on_accept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_accept && (chk_fetch_act_q || ctrl_fetch_start) |-> ctrl_fetch_close)
+  else $error("CTRL: accepted tick without ctrl_fetch_close of the fetch in flight");
 
   a_fetch_start_armed :
   assert property (@(posedge clk) disable iff (!rst_n)

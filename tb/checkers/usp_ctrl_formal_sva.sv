@@ -1,4 +1,4 @@
-// Concurrent-SVA twins of the usp_ctrl formal properties (formal/ctrl_props.sv, C1..C5), with
+// Concurrent-SVA twins of the usp_ctrl formal properties (formal/ctrl_props.sv, C1..C6), with
 // the abstract sequencer of the formal environment as assume properties (simulation checks
 // that the stimulus obeys them). Bound to usp_ctrl; fsva_hits counts non-vacuous evaluations.
 module usp_ctrl_formal_sva (
@@ -32,7 +32,8 @@ module usp_ctrl_formal_sva (
   end
 
   // Live fetch (sections 6.8 and 9): from ctrl_fetch_start until ctrl_fetch_close or the
-  // next start; beats in a close or start cycle are dropped by usp_axi_rd.
+  // next start; a close in the start cycle cancels that fetch, so it is never live. Beats in
+  // a close or start cycle are dropped by usp_axi_rd.
   logic env_fetch_live_q;
   logic env_fetch_bank_q;
   logic env_fetch_writes;
@@ -40,11 +41,15 @@ module usp_ctrl_formal_sva (
     if (!rst_n) begin
       env_fetch_live_q <= 1'b0;
       env_fetch_bank_q <= 1'b0;
-    end else if (ctrl_fetch_start) begin
-      env_fetch_live_q <= 1'b1;
-      env_fetch_bank_q <= ctrl_fetch_bank;
-    end else if (ctrl_fetch_close) begin
-      env_fetch_live_q <= 1'b0;
+    end else begin
+      if (ctrl_fetch_start) begin
+        env_fetch_bank_q <= ctrl_fetch_bank;
+      end
+      if (ctrl_fetch_close) begin
+        env_fetch_live_q <= 1'b0;
+      end else if (ctrl_fetch_start) begin
+        env_fetch_live_q <= 1'b1;
+      end
     end
   end
   assign env_fetch_writes = env_fetch_live_q && !ctrl_fetch_start && !ctrl_fetch_close;
@@ -96,14 +101,27 @@ module usp_ctrl_formal_sva (
   assert property (@(posedge clk) disable iff (!rst_n) ctrl_seq_start |-> !seq_busy)
   else $fatal(1, "ctrl: sequencer started while busy");
 
+  // C6 Section 9: a tick accepted while a fetch is open or starting closes it in that cycle;
+  // in the frame-0 start cycle the close comes with the start pulse.
+  a_close_on_accept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (armed_edge && (ctrl_fetch_start || env_fetch_live_q)) |-> ctrl_fetch_close)
+  else $fatal(1, "ctrl: accepted tick did not close the open fetch in its cycle");
+
   // ------------------------------------------------------------ non-vacuous evaluations
+  // fsva_close_hits counts C6 antecedents, fsva_start_close_hits those in a fetch start
+  // cycle (the frame-0 tick in its start cycle).
   int unsigned fsva_hits = 0;
+  int unsigned fsva_close_hits = 0;
+  int unsigned fsva_start_close_hits = 0;
   logic        prev_result_q;
   always_ff @(posedge clk) begin
     prev_result_q <= rst_n && result_valid;
     if (rst_n) begin
       fsva_hits <= fsva_hits + 32'd1 + 32'(ctrl_seq_start) * 32'd2 + 32'(prev_result_q) +
           32'(ctrl_fetch_start) + 32'(env_fetch_writes);
+      fsva_close_hits <= fsva_close_hits + 32'(armed_edge && (ctrl_fetch_start || env_fetch_live_q));
+      fsva_start_close_hits <= fsva_start_close_hits + 32'(armed_edge && ctrl_fetch_start);
     end
   end
 

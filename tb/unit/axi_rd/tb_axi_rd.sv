@@ -1,6 +1,8 @@
 // Unit test of usp_axi_rd (spec sections 6.8, 9 and 10) against an AXI slave model: loader
 // bursts of 1..16 beats with RREADY throttling, frame fetches into both banks with an input
 // bank model, faults (RRESP, RID, RLAST), fetch close, back-to-back fetches, reset mid-burst.
+// A fetch closed before its AR is presented, or started with a close in its own cycle, is
+// cancelled (no AR); a start with the slot free presents its AR in the next cycle.
 // A burst ends at its first RLAST or its expected count; a slave that cuts a burst with an early
 // RLAST and one that omits RLAST leave the master free for the next burst; R beats with no
 // burst outstanding are accepted, dropped and flagged on axrd_stray.
@@ -14,6 +16,11 @@ module tb_axi_rd;
   localparam integer RLAST_MISSING = 2;
   localparam integer RLAST_EARLY_TAIL = 3;
   localparam integer STRAY_SEQ = -2;
+  // fetch request states of the model
+  localparam integer FS_WAIT = 0;  // started, AR not presented
+  localparam integer FS_AR = 1;  // AR presented, not yet handshaken
+  localparam integer FS_DONE = 2;  // AR handshaken
+  localparam integer FS_CANCEL = 3;  // closed or superseded before its AR: never presented
 
   logic        clk;
   logic        rst_n;
@@ -88,7 +95,15 @@ module tb_axi_rd;
   wr_beat_t exp_wr[$];
   int ar_hs_count;  // AR handshakes since reset (slave sequence numbers)
   int fetch_of_seq[int];  // slave burst sequence -> fetch number
-  int frame_ar_count;  // frame ARs since reset
+  int frame_ar_count;  // one past the last fetch resolved (AR handshaken, or cancelled)
+  int fetch_st[int];  // FS_* of each fetch
+  int fetch_pending;  // fetches in FS_WAIT or FS_AR
+  int ar_fetch_cur;  // fetch of the AR presented last, -1 none
+  bit prev_ar_wait;  // ARVALID high and ARREADY low in the cycle before
+  int at_once_fetch;  // fetch started with the slot free: its AR is due in this cycle, or -1
+  int start_closes_free;  // starts with a close in their cycle, slot free
+  int start_closes_busy;  // and with a burst outstanding or an AR presented
+  int at_once_count;  // ARs presented in the cycle after their start
   int fetch_count;  // fetch starts since reset
   logic [31:0] fetch_addr[int];
   logic fetch_bank[int];
@@ -107,7 +122,6 @@ module tb_axi_rd;
   bit req_pending;
   int ldr_reqs;
   logic ldr_req_prev;
-  bit closed_pre_ar[int];
   bit verbose;
   int bursts_done;
   logic [31:0] req_addr_log[int];
@@ -232,7 +246,11 @@ module tb_axi_rd;
     fetch_of_seq.delete();
     fetch_addr.delete();
     fetch_bank.delete();
-    closed_pre_ar.delete();
+    fetch_st.delete();
+    fetch_pending  = 0;
+    ar_fetch_cur   = -1;
+    prev_ar_wait   = 1'b0;
+    at_once_fetch  = -1;
     ar_hs_count    = 0;
     bursts_done    = 0;
     frame_ar_count = 0;
@@ -251,13 +269,19 @@ module tb_axi_rd;
     stray_hs_at.delete();
   endtask
 
+  function automatic bit fetch_in(input int id, input int state);
+    return id >= 0 && fetch_st.exists(id) && fetch_st[id] == state;
+  endfunction
+
   // ------------------------------------------------------------ monitor (pre-edge values)
   always @(posedge clk) begin
     bit        r_hs;
     bit        live;
     bit        pending;
     bit        pending_now;
-    bit        maybe;
+    bit        slot_free;
+    bit        new_ar;
+    int        fetch_id;
     bit        stray;
     ldr_beat_t lb;
     wr_beat_t  wb;
@@ -295,7 +319,11 @@ module tb_axi_rd;
       // Requests and bursts open before this edge.
       // A request raised in this very cycle is not yet visible to axrd_idle.
       pending_now = (req_pending && ldr_req_prev) || (ldr_ars < ldr_reqs - int'(ldr_ar_req && !ldr_req_prev)) ||
-          (frame_ar_count < fetch_count - int'(ctrl_fetch_start)) || (ar_hs_count > bursts_done);
+          (fetch_pending > 0) || (ar_hs_count > bursts_done);
+      // The slot in this cycle: no AR presented, no burst outstanding (section 6.8: from the
+      // cycle after its AR handshake through its last beat).
+      slot_free = !m_axi_arvalid && (ar_hs_count == bursts_done);
+      new_ar = m_axi_arvalid && !prev_ar_wait;
       if (r_hs && !stray && beat_end) begin
         bursts_done++;
         if (beat_index != beat_len) cut_bursts++;
@@ -332,27 +360,66 @@ module tb_axi_rd;
         );
       check_count++;
 
+      // A new fetch AR serves the latest fetch started before this cycle, which must still wait
+      // for it: never a cancelled one (closed before its AR, or started with a close in its
+      // own cycle), never one presented already.
+      if (phase_frame && new_ar) begin
+        fetch_id = fetch_count - 1 - int'(ctrl_fetch_start);
+        if (fetch_id < 0 || !fetch_st.exists(fetch_id))
+          $fatal(1, "cycle %0d: fetch AR addr %h without a fetch start", cycle, m_axi_araddr);
+        if (fetch_st[fetch_id] != FS_WAIT)
+          $fatal(
+              1,
+              "cycle %0d: fetch AR addr %h for fetch %0d, %0s",
+              cycle,
+              m_axi_araddr,
+              fetch_id,
+              (fetch_st[fetch_id] == FS_CANCEL) ? "a cancelled fetch" : "whose AR was presented already"
+          );
+        if (m_axi_araddr !== fetch_addr[fetch_id] || m_axi_arlen !== 8'd15)
+          $fatal(
+              1,
+              "cycle %0d: fetch AR addr %h len %0d expected %h len 15",
+              cycle,
+              m_axi_araddr,
+              m_axi_arlen,
+              fetch_addr[fetch_id]
+          );
+        fetch_st[fetch_id] = FS_AR;
+        ar_fetch_cur = fetch_id;
+        check_count++;
+      end
+      // A start with the slot free presents its AR in the next cycle (sections 6.8 and 9).
+      if (at_once_fetch >= 0) begin
+        if (!(phase_frame && new_ar && ar_fetch_cur == at_once_fetch))
+          $fatal(
+              1,
+              "cycle %0d: fetch %0d started with the slot free has no AR in the next cycle",
+              cycle,
+              at_once_fetch
+          );
+        at_once_count++;
+        at_once_fetch = -1;
+      end
+
       // AR handshake: payload against the request it serves.
       if (m_axi_arvalid && m_axi_arready) begin
         if (phase_frame) begin
-          // A fetch judged before its AR went out may be dropped without a burst.
-          while (frame_ar_count < fetch_count - 1 && closed_pre_ar.exists(
-              frame_ar_count
-          ) && m_axi_araddr !== fetch_addr[frame_ar_count])
-          frame_ar_count++;
-          if (frame_ar_count >= fetch_count)
-            $fatal(1, "cycle %0d: frame AR without a fetch start", cycle);
-          if (m_axi_araddr !== fetch_addr[frame_ar_count] || m_axi_arlen !== 8'd15)
+          if (!fetch_in(ar_fetch_cur, FS_AR))
+            $fatal(1, "cycle %0d: frame AR handshake without a presented fetch AR", cycle);
+          if (m_axi_araddr !== fetch_addr[ar_fetch_cur] || m_axi_arlen !== 8'd15)
             $fatal(
                 1,
                 "cycle %0d: fetch AR addr %h len %0d expected %h len 15",
                 cycle,
                 m_axi_araddr,
                 m_axi_arlen,
-                fetch_addr[frame_ar_count]
+                fetch_addr[ar_fetch_cur]
             );
-          fetch_of_seq[ar_hs_count] = frame_ar_count;
-          frame_ar_count++;
+          fetch_of_seq[ar_hs_count] = ar_fetch_cur;
+          fetch_st[ar_fetch_cur] = FS_DONE;
+          fetch_pending--;
+          frame_ar_count = ar_fetch_cur + 1;
         end else begin
           if (ldr_ars >= ldr_reqs || m_axi_araddr !== req_addr_log[ldr_ars] ||
               m_axi_arlen !== {4'd0, req_len_log[ldr_ars]})
@@ -405,11 +472,29 @@ module tb_axi_rd;
         exp_err      = 1'b0;
         fetch_closed = 1'b0;
         fetch_beats  = 0;
+        // a fetch still waiting for its AR is superseded by the new one
+        foreach (fetch_st[id])
+        if (fetch_st[id] == FS_WAIT) begin
+          fetch_st[id] = FS_CANCEL;
+          fetch_pending--;
+        end
+        fetch_st[fetch_count-1] = FS_WAIT;
+        fetch_pending++;
       end
       if (ctrl_fetch_close) begin
         fetch_closed = 1'b1;
-        if (frame_ar_count < fetch_count) closed_pre_ar[fetch_count-1] = 1'b1;
+        // Section 6.8: a fetch closed before its AR was presented is cancelled, and so is a start
+        // with a close in its own cycle; the beats of an outstanding burst still drain.
+        if (fetch_in(fetch_count - 1, FS_WAIT)) begin
+          fetch_st[fetch_count-1] = FS_CANCEL;
+          fetch_pending--;
+          if (fetch_pending == 0) frame_ar_count = fetch_count;
+          if (ctrl_fetch_start && slot_free) start_closes_free++;
+          else if (ctrl_fetch_start) start_closes_busy++;
+        end
       end
+      if (ctrl_fetch_start && !ctrl_fetch_close && slot_free) at_once_fetch = fetch_count - 1;
+      prev_ar_wait = m_axi_arvalid && !m_axi_arready;
 
       // Loader beats, in order, at most one cycle after their handshake.
       if (axrd_ldr_valid) begin
@@ -475,16 +560,16 @@ module tb_axi_rd;
         void'(exp_wr.pop_front());
       end
 
-      // axrd_idle: low while anything is pending, high after two quiet cycles.
+      // axrd_idle: low while anything is pending, high after two quiet cycles. A cancelled
+      // fetch is not pending.
       pending = pending_now;
-      maybe   = (frame_ar_count < fetch_count) && closed_pre_ar.exists(fetch_count - 1);
-      if (pending && pending_prev && !maybe && axrd_idle !== 1'b0)
+      if (pending && pending_prev && axrd_idle !== 1'b0)
         $fatal(1, "cycle %0d: axrd_idle high with a request or burst pending", cycle);
-      if (!pending && !maybe && !(ctrl_fetch_start || (ldr_ar_req && !ldr_req_prev)) &&
+      if (!pending && !(ctrl_fetch_start || (ldr_ar_req && !ldr_req_prev)) &&
           quiet_cycles >= 2 && axrd_idle !== 1'b1)
         $fatal(1, "cycle %0d: axrd_idle low with nothing pending", cycle);
       quiet_cycles = pending ? 0 : quiet_cycles + 1;
-      pending_prev = pending && !maybe;
+      pending_prev = pending;
       check_count++;
     end
     ldr_r_ready_prev = ldr_r_ready;
@@ -658,6 +743,86 @@ module tb_axi_rd;
       );
     check_count++;
     fetch_close();
+  endtask
+
+  // A start with a close in its own cycle (section 9: the frame-0 fetch judged by a tick in its
+  // start cycle) is cancelled, section 6.8: no AR for it, with the slot free or behind an
+  // outstanding burst, whose beats still drain (accepted, not written). With next_start the
+  // following fetch starts in the next cycle, or in the first cycle the slot is free again,
+  // and presents its AR in the cycle after its start.
+  task automatic fetch_start_closed(input bit busy, input bit next_start);
+    logic [31:0] addr;
+    logic        bank;
+    int          waited;
+    int          cancels;
+    int          drained;
+    cancels = start_closes_free + start_closes_busy;
+    if (busy) begin
+      // an older fetch whose burst is outstanding, not judged
+      fetch_start(frame_addr(), 1'($urandom));
+      waited = 0;
+      while (frame_ar_count != fetch_count) begin
+        step();
+        waited++;
+        if (waited > PHASE_TIMEOUT) $fatal(1, "start with a close, busy: older fetch never issued");
+      end
+      step();
+      if (ar_hs_count == bursts_done) $fatal(1, "start with a close, busy: no burst outstanding");
+    end else if (m_axi_arvalid !== 1'b0 || ar_hs_count != bursts_done) begin
+      $fatal(1, "start with a close, free: the slot is not free");
+    end
+    drained = bursts_done;
+    ctrl_fetch_close = 1'b1;
+    fetch_start(frame_addr(), 1'($urandom));
+    ctrl_fetch_close = 1'b0;
+    if (start_closes_free + start_closes_busy != cancels + 1)
+      $fatal(1, "start with a close: the model did not see the start and the close together");
+    // no AR while the slot stays busy, nor in the cycle after it frees
+    waited = 0;
+    while (ar_hs_count != bursts_done) begin
+      if (m_axi_arvalid !== 1'b0) $fatal(1, "start with a close: AR presented for it (busy slot)");
+      step();
+      waited++;
+      if (waited > PHASE_TIMEOUT) $fatal(1, "start with a close: older burst never drained");
+    end
+    if (busy && bursts_done == drained) $fatal(1, "start with a close: older burst did not end");
+    if (m_axi_arvalid !== 1'b0) $fatal(1, "start with a close: AR presented for it");
+    if (next_start) begin
+      addr = frame_addr();
+      fetch_start(addr, 1'($urandom));
+      if (m_axi_arvalid !== 1'b1 || m_axi_araddr !== addr || m_axi_arlen !== 8'd15)
+        $fatal(
+            1,
+            "start after a cancelled start: AR valid %b addr %h len %0d, expected 1 %h 15",
+            m_axi_arvalid,
+            m_axi_araddr,
+            m_axi_arlen,
+            addr
+        );
+      check_count++;
+      waited = 0;
+      while (axrd_fetch_done !== 1'b1) begin
+        step();
+        waited++;
+        if (waited > PHASE_TIMEOUT) $fatal(1, "start after a cancelled start: fetch never done");
+      end
+      repeat (2) step();
+      bank = fetch_bank[fetch_count-1];
+      for (int beat = 0; beat < USP_BEATS; beat++) begin
+        if ({ibank_model[bank][2*beat+1], ibank_model[bank][2*beat]} !== u_slave.read_word(
+                addr + 32'(4 * beat)
+            ))
+          $fatal(1, "start after a cancelled start: beat %0d not in bank %0d", beat, bank);
+        check_count++;
+      end
+      fetch_close();
+    end else begin
+      repeat (8) begin
+        if (m_axi_arvalid !== 1'b0) $fatal(1, "start with a close: AR presented for it later");
+        step();
+      end
+    end
+    wait_idle("start with a close");
   endtask
 
   task automatic do_reset(input int cycles);
@@ -879,6 +1044,27 @@ module tb_axi_rd;
     wait_idle("fetch strays");
     u_dut.u_axi_chk.stray_ok = 1'b0;
 
+    // ---------------- starts with a close in their own cycle: cancelled, with the slot free
+    // and behind an outstanding burst, the next start at once or none
+    set_timing(100, 0, 0);
+    fetch_start_closed(1'b0, 1'b1);
+    fetch_start_closed(1'b0, 1'b0);
+    set_timing(100, 16, 4);
+    fetch_start_closed(1'b1, 1'b0);
+    fetch_start_closed(1'b1, 1'b1);
+    for (int iteration = 0; iteration < 20; iteration++) begin
+      set_timing(10 + $urandom % 91, $urandom % 20, $urandom % 6);
+      fetch_start_closed(1'($urandom), 1'($urandom));
+    end
+    if (start_closes_free == 0 || start_closes_busy == 0 || at_once_count == 0)
+      $fatal(
+          1,
+          "starts with a close: %0d on a free slot, %0d on a busy one, %0d ARs at once",
+          start_closes_free,
+          start_closes_busy,
+          at_once_count
+      );
+
     // Bad input: a close with no fetch running changes nothing.
     fetch_close();
     repeat (4) step();
@@ -894,8 +1080,10 @@ module tb_axi_rd;
     wait_idle("end");
 
     if (ibank_writes == 0 || check_count == 0) $fatal(1, "no checks ran");
-    $display("TEST PASSED: axi_rd checks=%0d cut=%0d no_rlast=%0d strays=%0d", check_count,
-             cut_bursts, missing_last, stray_flags);
+    $display(
+        "TEST PASSED: axi_rd checks=%0d cut=%0d no_rlast=%0d strays=%0d start_close=%0d/%0d at_once=%0d",
+        check_count, cut_bursts, missing_last, stray_flags, start_closes_free, start_closes_busy,
+        at_once_count);
     $finish;
   end
 

@@ -1,6 +1,8 @@
 // Directed and random test of usp_axi_rd fetch close (spec 6.8, 9): a close drops every later
 // beat of the judged fetch, also when that fetch still waits behind an older burst and the close
-// comes in the very cycle the slot frees; flags clear at a start. Reset mid-burst, error beats.
+// comes in the very cycle the slot frees; a close before the AR, or in the cycle of the start,
+// cancels the fetch (no AR); a start with the slot free presents its AR in the next cycle; flags
+// clear at a start. Reset mid-burst, error beats.
 module tb_axi_rd_mut;
   `include "usp_defs.vh"
 
@@ -159,25 +161,75 @@ module tb_axi_rd_mut;
   // ------------------------------------------------------------ reference model (spec 6.8)
   // Fetch f reads FETCH_BASE + 64 f, so a burst's address names its fetch. A beat counts only
   // for the latest fetch, while it is open (not closed, not superseded), and not in a cycle
-  // with a close or a start; done and err clear at a start.
-  int   fetch_id;
-  bit   fetch_open;
-  logic fetch_bank_q[int];
-  bit   model_done;
-  bit   model_err;
-  int   mon_beat;
+  // with a close or a start; done and err clear at a start. A close, in the start cycle too,
+  // closes the latest fetch and cancels it if its AR was not presented: no AR for it. A new AR
+  // serves the latest fetch started before its cycle, and comes in the cycle after the start
+  // when the slot was free at the start (no AR presented, no burst outstanding).
+  int          fetch_id;
+  bit          fetch_open;
+  logic        fetch_bank_q                                                       [int];
+  bit          model_done;
+  bit          model_err;
+  int          mon_beat;
+  bit          latest_wait;  // the latest fetch waits for its AR
+  bit          prev_ar_wait;  // ARVALID high and ARREADY low in the cycle before
+  int unsigned mon_ar_hs;  // AR handshakes and last beats since reset
+  int unsigned mon_lasts;
+  int          at_once_id;  // fetch whose AR is due in this cycle, or -1
+  int unsigned start_close_free;  // starts with a close in their cycle, slot free
+  int unsigned start_close_busy;  // and with the slot busy
+  int unsigned at_once_count;
 
   always @(posedge clk or negedge rst_n) begin
     int   owner;
     bit   live;
     logic bad;
+    bit   new_ar;
+    bit   slot_free;
+    int   ar_owner;
     if (!rst_n) begin
-      fetch_open = 1'b0;
-      model_done = 1'b0;
-      model_err  = 1'b0;
-      mon_beat   = 0;
+      fetch_open   = 1'b0;
+      model_done   = 1'b0;
+      model_err    = 1'b0;
+      mon_beat     = 0;
+      latest_wait  = 1'b0;
+      prev_ar_wait = 1'b0;
+      mon_ar_hs    = 0;
+      mon_lasts    = 0;
+      at_once_id   = -1;
     end else begin
       check_count++;
+      new_ar    = m_axi_arvalid && !prev_ar_wait;
+      slot_free = !m_axi_arvalid && (mon_ar_hs == mon_lasts);
+      ar_owner  = int'((m_axi_araddr - FETCH_BASE) >> 6);
+      if (new_ar) begin
+        check_count++;
+        if (!latest_wait || ar_owner != fetch_id)
+          $fatal(
+              1,
+              "tb_axi_rd_mut: cycle %0d: AR for fetch %0d, expected %0s %0d",
+              cycle_count,
+              ar_owner,
+              latest_wait ? "fetch" : "none, latest closed or presented:",
+              fetch_id
+          );
+        latest_wait = 1'b0;
+      end
+      if (at_once_id >= 0) begin
+        check_count++;
+        if (!new_ar || ar_owner != at_once_id)
+          $fatal(
+              1,
+              "tb_axi_rd_mut: cycle %0d: fetch %0d started with the slot free has no AR now",
+              cycle_count,
+              at_once_id
+          );
+        at_once_count++;
+        at_once_id = -1;
+      end
+      if (m_axi_arvalid && m_axi_arready) mon_ar_hs++;
+      if (m_axi_rvalid && m_axi_rready && m_axi_rlast) mon_lasts++;
+      prev_ar_wait = m_axi_arvalid && !m_axi_arready;
       if (axrd_fetch_done !== model_done || axrd_fetch_err !== model_err)
         $fatal(
             1,
@@ -234,9 +286,15 @@ module tb_axi_rd_mut;
       end
       if (ctrl_fetch_start) begin
         fetch_id++;
-        fetch_open = 1'b1;
-      end else if (ctrl_fetch_close) begin
-        fetch_open = 1'b0;
+        fetch_open  = 1'b1;
+        latest_wait = 1'b1;
+        if (!ctrl_fetch_close && slot_free) at_once_id = fetch_id;
+        if (ctrl_fetch_close && slot_free) start_close_free++;
+        else if (ctrl_fetch_close) start_close_busy++;
+      end
+      if (ctrl_fetch_close) begin
+        fetch_open  = 1'b0;
+        latest_wait = 1'b0;
       end
     end
   end
@@ -258,6 +316,36 @@ module tb_axi_rd_mut;
     ctrl_fetch_bank = 1'($urandom);
     fetch_bank_q[next_fetch] = ctrl_fetch_bank;
     next_fetch++;
+  endtask
+
+  // A start with a close in its own cycle (the frame-0 fetch judged by a tick in its start cycle).
+  task automatic start_close_fetch();
+    start_fetch();
+    ctrl_fetch_close = 1'b1;
+  endtask
+
+  // A start with a close in its cycle, on a free slot or behind an outstanding burst; with
+  // next_start the next fetch starts in the next cycle (free slot) or right after the older
+  // burst's last beat (busy slot).
+  task automatic start_closed(input bit busy, input bit next_start);
+    int unsigned seen;
+    if (busy) begin
+      start_fetch();
+      step();
+      while (!(m_axi_arvalid && m_axi_arready)) step();
+      repeat ($urandom % 4) step();
+    end
+    seen = last_hs_count;
+    start_close_fetch();
+    if (next_start) begin
+      if (busy) begin
+        step();
+        while (last_hs_count == seen) step();
+      end
+      start_fetch();
+    end
+    step();
+    wait_idle(4);
   endtask
 
   task automatic close_fetch();
@@ -336,6 +424,19 @@ module tb_axi_rd_mut;
     wait_idle(2);
     if (!axrd_fetch_done || axrd_fetch_err) $fatal(1, "tb_axi_rd_mut: clean fetch not done");
     for (int offset = -3; offset <= 4; offset++) close_behind(offset);
+    // directed: starts with a close in their cycle, slot free and busy, the next start at once
+    start_closed(1'b0, 1'b1);
+    start_closed(1'b0, 1'b0);
+    start_closed(1'b1, 1'b0);
+    start_closed(1'b1, 1'b1);
+    if (start_close_free == 0 || start_close_busy == 0 || at_once_count == 0)
+      $fatal(
+          1,
+          "tb_axi_rd_mut: start with a close: %0d free, %0d busy, %0d ARs at once",
+          start_close_free,
+          start_close_busy,
+          at_once_count
+      );
     // seeded random: bus timing, error beats, starts, closes and resets at random times
     arready_pct = 30 + $urandom % 71;
     wait_max = $urandom % 6;
@@ -346,6 +447,8 @@ module tb_axi_rd_mut;
         2: if (fetch_open) close_fetch();
         3, 4: close_behind(int'($urandom % 7) - 3);
         5: if ($urandom % 4 == 0) do_reset(1 + $urandom % 4);
+        9: start_close_fetch();
+        10: start_closed(1'($urandom), 1'($urandom));
         6, 7, 8: begin
           start_fetch();
           wait_idle($urandom % 4);
@@ -366,8 +469,9 @@ module tb_axi_rd_mut;
           live_beats,
           dropped_beats
       );
-    $display("TEST PASSED: axi_rd_mut checks=%0d live_beats=%0d dropped_beats=%0d", check_count,
-             live_beats, dropped_beats);
+    $display(
+        "TEST PASSED: axi_rd_mut checks=%0d live_beats=%0d dropped_beats=%0d start_close=%0d/%0d at_once=%0d",
+        check_count, live_beats, dropped_beats, start_close_free, start_close_busy, at_once_count);
     $finish;
   end
 

@@ -141,6 +141,7 @@ module tb_ctrl;
   int wr_err_events;
   int stray_events;
   int stray_in_state[8];
+  int start_closes;  // fetches judged in their start cycle
 
   usp_ctrl u_dut (
       .clk             (clk),
@@ -201,6 +202,8 @@ module tb_ctrl;
   bind usp_ctrl usp_ctrl_chk u_ctrl_chk (
       .clk             (clk),
       .rst_n           (rst_n),
+      .enable          (enable),
+      .frame_tick      (frame_tick),
       .ctrl_state      (ctrl_state),
       .result_valid    (result_valid),
       .ctrl_seq_start  (ctrl_seq_start),
@@ -458,21 +461,26 @@ module tb_ctrl;
         if (m_overrun_at < 0) m_overrun_at = c + 1;
       end
 
-      // ---- judgment: T+257, or the next accepted tick, whichever comes first
-      exp_close = m_fetch_open && !exp_fetch && (c == m_fetch_tref + USP_READ_BUDGET + 1 || accept) &&
+      // ---- judgment: T+257, or the next accepted tick, whichever comes first; a tick in the
+      // frame-0 start cycle judges that fetch there, bad, with the start pulse (section 9).
+      // No close while no fetch is open.
+      exp_close = m_fetch_open && (c == m_fetch_tref + USP_READ_BUDGET + 1 || accept) &&
           (m_state == USP_ST_ARMED || m_state == USP_ST_RUN);
-      if (m_fetch_open && !exp_fetch && (m_state == USP_ST_ARMED || m_state == USP_ST_RUN) &&
-          ctrl_fetch_close !== exp_close)
+      if ((m_state == USP_ST_ARMED || m_state == USP_ST_RUN) && ctrl_fetch_close !== exp_close)
         $fatal(
             1,
-            "cycle %0d: ctrl_fetch_close %b expected %b (fetch T %0d)",
+            "cycle %0d: ctrl_fetch_close %b expected %b (fetch open %b T %0d, start %b)",
             c,
             ctrl_fetch_close,
             exp_close,
-            m_fetch_tref
+            m_fetch_open,
+            m_fetch_tref,
+            exp_fetch
         );
       if (exp_close) begin
-        good = axrd_fetch_done && !axrd_fetch_err;
+        // in its start cycle the fetch has no beat yet: the flags still belong to the last one
+        good = !exp_fetch && axrd_fetch_done && !axrd_fetch_err;
+        if (exp_fetch) start_closes++;
         if (good) judged_good++;
         else judged_bad++;
         m_fetch_open = 1'b0;
@@ -769,8 +777,6 @@ module tb_ctrl;
     longint at;
     wait_state(USP_ST_ARMED, 200000, "frame_after");
     at = cycle + gap;
-    // A tick in the very cycle of the frame-0 fetch start is left out (not defined).
-    if (at == m_arm_fetch_at) at++;
     tick_at(at, 1 + $urandom % 3);
   endtask
 
@@ -812,6 +818,7 @@ module tb_ctrl;
     tick_prev = 1'b0;
     judged_good = 0;
     judged_bad = 0;
+    start_closes = 0;
     results = 0;
     dropped_ticks = 0;
     wr_err_events = 0;
@@ -1099,12 +1106,105 @@ module tb_ctrl;
       disarm("random");
     end
 
+    // ---------------- a tick in the first ARMED cycle (section 9): accepted, it judges the
+    // frame-0 fetch bad and closes it in that cycle, with its start pulse, although the flags
+    // of the last fetch still read good; the frame-1 fetch starts in the next cycle, at
+    // channel 1's slot, and frame 1 is judged on its own fetch
+    stray_pct = 0;
+    sat_pct   = 0;
+    set_cfg(3);
+    arm(30, 40);
+    fetch_delay_q.push_back(30);  // frame 1: done long before the disarm
+    fetch_err_q.push_back(-1);
+    frame_after(300);
+    disarm("first ARMED tick setup");
+    if (axrd_fetch_done !== 1'b1 || axrd_fetch_err !== 1'b0)
+      $fatal(
+          1,
+          "first ARMED tick: setup left fetch flags %b/%b, not good",
+          axrd_fetch_done,
+          axrd_fetch_err
+      );
+    set_cfg(3);
+    arm(30, 5);  // frame 0: its fetch would be done 5 cycles after the start
+    fetch_delay_q.push_back(40);  // frame 1: good
+    fetch_err_q.push_back(-1);
+    if (cycle != m_arm_fetch_at || m_state != USP_ST_ARMED)
+      $fatal(
+          1, "first ARMED tick: cycle %0d is not the frame-0 start cycle %0d", cycle, m_arm_fetch_at
+      );
+    t0 = cycle;
+    bad_before = judged_bad;
+    frame_tick = 1'b1;
+    #1;
+    if (ctrl_fetch_start !== 1'b1 || ctrl_fetch_close !== 1'b1 || ctrl_state !== USP_ST_ARMED ||
+        axrd_fetch_done !== 1'b1)
+      $fatal(
+          1,
+          "first ARMED tick: start %b close %b state %s done %b, expected 1 1 ARMED 1",
+          ctrl_fetch_start,
+          ctrl_fetch_close,
+          state_name(
+              ctrl_state
+          ),
+          axrd_fetch_done
+      );
+    step();
+    frame_tick = 1'b0;
+    if (ctrl_fetch_start !== 1'b1 || ctrl_fetch_close !== 1'b0 || ctrl_seq_start !== 1'b1 ||
+        ctrl_ibank_zero !== 1'b1 || ctrl_state !== USP_ST_RUN ||
+        ctrl_fetch_addr !== s_in + s_stride)
+      $fatal(
+          1,
+          "first ARMED tick, T+1: start %b close %b seq %b zero %b state %s addr %h, expected 1 0 1 1 RUN %h",
+          ctrl_fetch_start,
+          ctrl_fetch_close,
+          ctrl_seq_start,
+          ctrl_ibank_zero,
+          state_name(
+              ctrl_state
+          ),
+          ctrl_fetch_addr,
+          s_in + s_stride
+      );
+    while (result_valid !== 1'b1) begin
+      if (cycle > t0 + 30 + USP_L_OVERHEAD) $fatal(1, "first ARMED tick: no frame-0 result");
+      step();
+    end
+    if (cycle != t0 + 30 + USP_L_OVERHEAD || result_frame_bad !== 1'b1 || result_channel !== 3'd0)
+      $fatal(
+          1,
+          "first ARMED tick: frame-0 result at T+%0d bad %b channel %0d, expected T+%0d 1 0",
+          cycle - t0,
+          result_frame_bad,
+          result_channel,
+          30 + USP_L_OVERHEAD
+      );
+    frame_after(60);
+    while (result_valid !== 1'b1) step();
+    if (result_frame_bad !== 1'b0 || result_channel !== 3'd1)
+      $fatal(
+          1,
+          "first ARMED tick: frame-1 result bad %b channel %0d, expected 0 1",
+          result_frame_bad,
+          result_channel
+      );
+    if (judged_bad != bad_before + 1 || start_closes == 0)
+      $fatal(
+          1,
+          "first ARMED tick: %0d bad judgments, %0d in a start cycle",
+          judged_bad - bad_before,
+          start_closes
+      );
+    disarm("first ARMED tick");
+
     if (results == 0 || check_count == 0) $fatal(1, "no checks ran");
     foreach (stray_in_state[state])
     if (state != USP_ST_CONFIG && state <= USP_ST_STOPPING && stray_in_state[state] == 0)
       $fatal(1, "no stray pulse in state %s", state_name(3'(state)));
-    $display("TEST PASSED: ctrl checks=%0d results=%0d good=%0d bad=%0d dropped=%0d", check_count,
-             results, judged_good, judged_bad, dropped_ticks);
+    $display(
+        "TEST PASSED: ctrl checks=%0d results=%0d good=%0d bad=%0d dropped=%0d start_closes=%0d",
+        check_count, results, judged_good, judged_bad, dropped_ticks, start_closes);
     $finish;
   end
 

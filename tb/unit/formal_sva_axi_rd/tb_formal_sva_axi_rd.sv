@@ -1,6 +1,7 @@
 // Random-stimulus run of the usp_axi_rd formal-property twins (usp_axi_rd_formal_sva, bound):
 // a read slave with random AR and R delays and faulty beats, loader requests at page ends,
-// fetch starts and closes at random, reset in the middle of bursts.
+// fetch starts and closes at random, starts with a close in their own cycle, reset in the
+// middle of bursts.
 module tb_formal_sva_axi_rd;
   `include "usp_defs.vh"
 
@@ -73,6 +74,8 @@ module tb_formal_sva_axi_rd;
   int unsigned slave_beat;
   int unsigned fault_pct;
   int unsigned ready_pct;
+  int unsigned ldr_pct;  // chance of a new loader request per cycle while none is pending
+  int unsigned start_close_pct;  // chance of a close with a start
 
   task automatic slave_reset();
     slave_busy = 0;
@@ -127,7 +130,7 @@ module tb_formal_sva_axi_rd;
                               input int unsigned close_pct);
     logic [3:0] len;
     if (ack) ldr_ar_req = 1'b0;
-    if (!ldr_ar_req && ($urandom_range(99) < 20)) begin
+    if (!ldr_ar_req && ($urandom_range(99) < ldr_pct)) begin
       len = 4'($urandom_range(15));
       ldr_ar_req = 1'b1;
       ldr_ar_len = len;
@@ -138,7 +141,11 @@ module tb_formal_sva_axi_rd;
     ctrl_fetch_start = ($urandom_range(999) < start_pct);
     ctrl_fetch_addr = {16'($urandom_range(65535)), 10'($urandom_range(1023)), 6'd0};
     ctrl_fetch_bank = 1'($urandom_range(1));
-    ctrl_fetch_close = !ctrl_fetch_start && ($urandom_range(999) < close_pct);
+    // a close comes alone, or with a start in its cycle (section 9: the frame-0 fetch judged by
+    // a tick in its start cycle)
+    if (ctrl_fetch_start)
+      ctrl_fetch_close = (start_close_pct != 0) && ($urandom_range(99) < start_close_pct);
+    else ctrl_fetch_close = ($urandom_range(999) < close_pct);
   endtask
 
   task automatic clients_reset();
@@ -196,6 +203,8 @@ module tb_formal_sva_axi_rd;
     #1;
     rst_n = 1'b1;
     // directed: slow slave, loader only, page-end bursts
+    ldr_pct = 20;
+    start_close_pct = 0;
     fault_pct = 0;
     ready_pct = 15;
     run_cycles(2000, 0, 0, 0);
@@ -206,11 +215,29 @@ module tb_formal_sva_axi_rd;
     fault_pct = 5;
     ready_pct = 60;
     run_cycles(RUN_CYCLES, 20, 10, 5);
+    // directed: few loader requests, starts with a close in their cycle on a free and on a
+    // busy slot, each often followed by a start at once
+    ldr_pct = 1;
+    start_close_pct = 50;
+    fault_pct = 0;
+    ready_pct = 70;
+    run_cycles(6000, 150, 5, 0);
     if (bursts_done == 0) $fatal(1, "no burst completed");
     if (resets_done == 0) $fatal(1, "no reset in the middle of operation");
     if (dut.u_formal_sva.fsva_hits == 0) $fatal(1, "no property evaluated");
-    $display("TEST PASSED: formal_sva_axi_rd checks=%0d bursts=%0d resets=%0d",
-             dut.u_formal_sva.fsva_hits, bursts_done, resets_done);
+    if (dut.u_formal_sva.fsva_start_close_hits == 0 || dut.u_formal_sva.fsva_at_once_hits == 0 ||
+        dut.u_formal_sva.fsva_none_ar_hits == 0)
+      $fatal(
+          1,
+          "P6/P7 not exercised: %0d starts with a close, %0d free starts, %0d fetch ARs",
+          dut.u_formal_sva.fsva_start_close_hits,
+          dut.u_formal_sva.fsva_at_once_hits,
+          dut.u_formal_sva.fsva_none_ar_hits
+      );
+    $display(
+        "TEST PASSED: formal_sva_axi_rd checks=%0d bursts=%0d resets=%0d start_close=%0d at_once=%0d",
+        dut.u_formal_sva.fsva_hits, bursts_done, resets_done,
+        dut.u_formal_sva.fsva_start_close_hits, dut.u_formal_sva.fsva_at_once_hits);
     $finish;
   end
 

@@ -1,6 +1,7 @@
 // Random-stimulus run of the usp_ctrl formal-property twins (usp_ctrl_formal_sva, bound):
 // loader, sequencer and AXI master models with random delays and failures, random ticks
-// (overruns included), enable drops, bad configurations, reset in the middle of frames.
+// (overruns included), enable drops, bad configurations, reset in the middle of frames, ticks
+// in the first ARMED cycle (the frame-0 fetch start cycle).
 module tb_formal_sva_ctrl;
   `include "usp_defs.vh"
 
@@ -70,6 +71,8 @@ module tb_formal_sva_ctrl;
   int unsigned frames_done;
   int unsigned resets_done;
   int unsigned tick_pm;
+  int unsigned first_armed_pct;  // chance of a tick edge in the first ARMED cycle
+  int unsigned enable_drop_pm;  // chance of an enable drop per cycle, in ten-thousandths
 
   initial clk = 1'b0;
   always #5 clk = !clk;
@@ -124,6 +127,7 @@ module tb_formal_sva_ctrl;
 
   // One step, right after a clock edge: outputs are this cycle's flops.
   task automatic env_step();
+    bit first_armed;
     ldr_done = 1'b0;
     ldr_fail = 1'b0;
     if (ctrl_load_start) begin
@@ -178,8 +182,14 @@ module tb_formal_sva_ctrl;
     mac0_sat_q = ($urandom_range(999) < 5);
     mac1_sat_q = ($urandom_range(999) < 5);
     alu_sat_q = ($urandom_range(999) < 5);
-    // ticks: pulses of random width, often while a frame runs (overrun)
-    if (tick_left > 0) begin
+    // ticks: pulses of random width, often while a frame runs (overrun); now and then a tick
+    // edge in the first ARMED cycle, where the frame-0 fetch starts
+    first_armed = (first_armed_pct != 0) && (tick_left == 0) && !frame_tick &&
+        ctrl_fetch_start && (ctrl_state == USP_ST_ARMED);
+    if (first_armed && ($urandom_range(99) < first_armed_pct)) begin
+      frame_tick = 1'b1;
+      tick_left  = $urandom_range(6, 1);
+    end else if (tick_left > 0) begin
       tick_left--;
       if (tick_left == 0) frame_tick = 1'b0;
     end else if ($urandom_range(999) < tick_pm) begin
@@ -187,7 +197,7 @@ module tb_formal_sva_ctrl;
       tick_left  = $urandom_range(6, 1);
     end
     // enable: drops now and then, then comes back with a fresh configuration
-    if (enable && ($urandom_range(9999) < 8)) enable = 1'b0;
+    if (enable && ($urandom_range(9999) < enable_drop_pm)) enable = 1'b0;
     else if (!enable && ($urandom_range(99) < 3)) begin
       pick_config();
       enable = 1'b1;
@@ -225,10 +235,12 @@ module tb_formal_sva_ctrl;
     cfg_channels = 4'd3;
     repeat (3) @(posedge clk);
     #1;
-    rst_n   = 1'b1;
-    enable  = 1'b1;
+    rst_n = 1'b1;
+    enable = 1'b1;
     // directed: sparse ticks, every frame runs to its result
     tick_pm = 5;
+    first_armed_pct = 0;
+    enable_drop_pm = 8;
     run_cycles(5000, 0);
     // directed: dense ticks, overruns and ticks in the T+L cycle
     tick_pm = 300;
@@ -236,11 +248,19 @@ module tb_formal_sva_ctrl;
     // seeded random with resets in the middle of operation
     tick_pm = 40;
     run_cycles(RUN_CYCLES, 3);
+    // directed: short enable periods, a tick edge in the first ARMED cycle of most of them
+    first_armed_pct = 70;
+    enable_drop_pm = 150;
+    tick_pm = 20;
+    run_cycles(8000, 0);
     if (frames_done == 0) $fatal(1, "no frame completed");
     if (resets_done == 0) $fatal(1, "no reset in the middle of operation");
     if (dut.u_formal_sva.fsva_hits == 0) $fatal(1, "no property evaluated");
-    $display("TEST PASSED: formal_sva_ctrl checks=%0d frames=%0d resets=%0d",
-             dut.u_formal_sva.fsva_hits, frames_done, resets_done);
+    if (dut.u_formal_sva.fsva_start_close_hits == 0)
+      $fatal(1, "no tick in the first ARMED cycle (C6 in a fetch start cycle not evaluated)");
+    $display("TEST PASSED: formal_sva_ctrl checks=%0d frames=%0d resets=%0d closes=%0d/%0d",
+             dut.u_formal_sva.fsva_hits, frames_done, resets_done,
+             dut.u_formal_sva.fsva_close_hits, dut.u_formal_sva.fsva_start_close_hits);
     $finish;
   end
 
