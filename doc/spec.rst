@@ -574,6 +574,7 @@ ctrl_fetch_start    in   1       one-cycle pulse: fetch 16 beats from ctrl_fetch
 ctrl_fetch_addr     in   32
 ctrl_fetch_bank     in   1       input bank to fill
 ctrl_fetch_close    in   1       one-cycle pulse: the fetch is judged; drop its later beats
+                                 (with a start in its cycle: that start is cancelled)
 axrd_fetch_done     out  1       flop: all 16 beats of the current fetch arrived
 axrd_fetch_err      out  1       flop: an error beat in the current fetch
 axrd_ibank_wr_en    out  1       see 6.7
@@ -587,11 +588,13 @@ axrd_stray          out  1       flop: one-cycle pulse in the cycle after an R b
 
 ``axrd_fetch_done`` and ``axrd_fetch_err`` clear at ``ctrl_fetch_start`` and are set at the end
 of the cycle of the beat that causes them. RREADY is 0 in reset and 1 afterwards, except during
-a loader burst, where it follows ``ldr_r_ready``. A fetch start while a burst is still
+a loader burst, where it follows ``ldr_r_ready``. A start while no AR is presented and no burst
+is outstanding presents its AR (ARVALID) in the next cycle. A fetch start while a burst is still
 outstanding issues its AR after that burst's last beat; the old burst's beats are accepted and
-dropped. A beat in the cycle of ``ctrl_fetch_close`` counts as late. A fetch closed before its
-AR was issued is cancelled (no AR), and so is a start with a close in its own cycle (the
-frame-0 fetch judged by a tick in its start cycle).
+dropped. One fetch request waits at most: a newer start replaces one still waiting. A beat in
+the cycle of ``ctrl_fetch_close`` counts as late. A fetch closed before its AR was issued
+(before ARVALID rose for it) is cancelled (no AR), and so is a start with a close in its own
+cycle (the frame-0 fetch judged by a tick in its start cycle).
 
 A burst is outstanding from the cycle after its AR handshake through its last beat. It ends at
 its first beat with RLAST or at its expected beat count (16 for a fetch, ``ldr_ar_len + 1`` for

@@ -602,7 +602,7 @@ ctrl            usp_ctrl                every edge of the timeline of section 9 
 rst_sync        usp_rst_sync            asynchronous assert, release after two edges
 ==============  ======================  ======================================================
 
-``make formal`` proves 28 control properties with SymbiYosys (``formal/*.sby``), each a full
+``make formal`` proves 31 control properties with SymbiYosys (``formal/*.sby``), each a full
 proof (a failed or undecided one fails the target), and runs their concurrent-SVA twins in
 Verilator: the unit twins in ``tb/unit/formal_sva_<unit>/``, the latency twin in every
 top-level Verilator run (``make top-tests``).
