@@ -305,8 +305,8 @@ target                             result
 ``lsc-top-run/faults_f2``          5,050 comparator-internal faults injected, 5,050 detected,
                                    none silent (the same on DELAY 0 before the fault injection
                                    got a build of its own)
-``make lsc-pair-tests``            the 23 tests of ``tb/top/tests.txt`` through the pair, each
-                                   passing its own checks with no mismatch (310,651
+``make lsc-pair-tests``            the 25 tests of ``tb/top/tests.txt`` through the pair, each
+                                   passing its own checks with no mismatch (351,106
                                    samples compared by the bench in all)
 ``make lsc-campaign``              560 flips (280 DCT, 280 FIR; 272 main, 288 shadow): 190
                                    detected, 370 masked (49 of them leave a reset register

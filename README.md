@@ -146,7 +146,9 @@ What runs and passes, each with the make target that shows it:
   the interval identical in every frame and equal to the model's L (`make top-tests`): the DCT
   on eight channels (72 frames) under a slave with up to 8 wait cycles per beat, 16 cycles
   before the first beat and random ready; all inputs at -1.0; one channel; the FIR on eight
-  channels with saturating frames, `result_sat` and `status_sat`.
+  channels with saturating frames, `result_sat` and `status_sat`; the DCT, the FIR and the DCT
+  again loaded in one simulation by enable falls and rises, each load held by the bound
+  checkers to its own program's L (`dct_fir_reload`).
 - 65 constrained-random legal and illegal programs (111 runs on the two builds, fixed seeds):
   every ALU op and addressing mode, MAC modes, product sources, pointer modes and shifts, all
   read ports and every link of the all-ones build, nested loops with counts 1 and 1,024, the
@@ -155,7 +157,9 @@ What runs and passes, each with the make target that shows it:
   programs into every error class rejected with the packer's code and index (`make
   rand-tests`, part of `make test`).
 - Error handling at the top level (`make top-tests`): a tick one cycle early (dropped, overrun,
-  schedule unchanged) and missing ticks; the last read beat exactly at the budget (good) and one
+  schedule unchanged) and missing ticks; a tick in the first ARMED cycle under the slowest slave
+  the budget covers (frame 0 bad as specified, no AR for its cancelled fetch, the frame-1 AR at
+  T+2 and its last beat at T+154, every later frame good and bit-exact: `dct_arm_tick`); the last read beat exactly at the budget (good) and one
   cycle over (bad, zero result, on time, next frame good); SLVERR, DECERR, EXOKAY, wrong RID and
   RLAST faults on fetches, an early RLAST that ends a fetch burst (also the one in flight when
   enable falls: STOPPING ends, the next enable loads and runs); stray R beats
@@ -166,7 +170,7 @@ What runs and passes, each with the make target that shows it:
   with the error code and index the model's packer predicts; reset mid-frame and mid-burst;
   enable fall and re-rise with a reload.
 - The trimmed and all-ones builds write identical spectra with identical intervals, compared
-  byte for byte; Icarus 13 runs the main DCT test and four more with the same result
+  byte for byte; Icarus 13 runs the main DCT test and five more with the same result
   (`make top-tests`).
 - Unit tests of every unit with seeded random and directed cases, bad input, reset in
   operation and bound checkers (`make test`); the reference model's pytest suite (`make
@@ -192,7 +196,7 @@ Measured figures (targets are the requirements'):
 | `usp_rot` cells (same in both builds) | 640 | reported | `make elab` |
 | RTL line / branch coverage over `rtl/*.v`, unit, top and random runs (17 points excluded, each with its reason) | 100 % / 100 %: 127 of 127 lines, 248 of 248 branches (93.4 % / 96.9 % before exclusions) | 90 % | `make coverage` |
 | test-plan cover points hit (rotating region included) | 138 of 138 | all | `make coverage` |
-| control properties proved by SymbiYosys (each also run as SVA in Verilator) | 28 | key properties | `make formal` |
+| control properties proved by SymbiYosys (each also run as SVA in Verilator) | 31 | key properties | `make formal` |
 | one-line RTL mutants killed (15 control, 15 datapath) | 29 of 30, 1 waived | survivors <= 2 waived | `make mutants` |
 | 80 MHz, slow corner, before placement (data pins), trimmed build: worst path / stage D to the operand registers / stage D to the register file | +0.447 ns (loader address adder) / +6.569 ns / +4.753 ns | >= 0 | `make sta-pre` |
 | layout of the current RTL (trimmed build), 80 MHz on IHP SG13G2, after detailed route, extracted, slow corner (1.08 V) | setup +1.968 ns, hold +0.443 ns, no violating endpoint | >= 0 | `make pnr`, `make pnr-report` (not part of CI) |
@@ -308,9 +312,9 @@ What runs and passes, each with the make target that shows it:
   with a reference model every cycle, random single and multi-group mismatches, self-test with
   and without a simultaneous real mismatch, reset in operation, random and broken APB
   transfers (`make lsc-tests`, part of `make test`).
-- All 23 engine top-level scenarios run through `lsc_usp_pair` (two engines, the shadow 2
+- All 25 engine top-level scenarios run through `lsc_usp_pair` (two engines, the shadow 2
   cycles behind): each passes its own engine checks, the comparator stays quiet, and the
-  bench's own full-width comparison finds no difference in 310,651 samples (`make lsc-tests`).
+  bench's own full-width comparison finds no difference in 351,106 samples (`make lsc-tests`).
 
 | figure | measured | target | make target |
 |---|---|---|---|
