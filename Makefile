@@ -184,7 +184,9 @@ include tb/gl/gl.mk
 
 # ------------------------------------------------------------------ sdf synthesis and timing
 # sdf-synth: the stock flow's synthesis of sdf_top (two cores) and its cell count;
-# sdf-sta: OpenSTA on that netlist at the slow corner, data pins only (before placement).
+# sdf-sta: OpenSTA on that netlist before placement, ideal clocks, data pins only: setup at the
+# slow corner, hold of the port paths at the fast corner, and the skew bound of each channel's
+# clock and data pins (flow/sdf/constraint.sdc); fails on a warning or a negative setup slack.
 .PHONY: sdf-synth sdf-sta
 STA          ?= sta
 SDF_SYNTH    := $(BUILD)/sdf_synth
@@ -192,6 +194,7 @@ SDF_PLATFORM := ihp-sg13g2
 SDF_NETLIST  := $(SDF_SYNTH)/results/$(SDF_PLATFORM)/sdf_top/base/1_2_yosys.v
 SDF_STAT     := $(SDF_SYNTH)/reports/$(SDF_PLATFORM)/sdf_top/base/synth_stat.txt
 SDF_SLOW_LIB  = $(FLOW_HOME)/platforms/$(SDF_PLATFORM)/lib/sg13g2_stdcell_slow_1p08V_125C.lib
+SDF_FAST_LIB  = $(FLOW_HOME)/platforms/$(SDF_PLATFORM)/lib/sg13g2_stdcell_fast_1p32V_m40C.lib
 # The netlist depends on the RTL and the flow settings: a change removes the old run first, so
 # an old netlist is never reused (the gate-level checks of tb/sdf/gl/gl.mk take it too).
 $(SDF_NETLIST): $(SDF_SRC) rtl/sdf/sdf.f flow/sdf/config.mk flow/sdf/constraint.sdc
@@ -213,13 +216,16 @@ sdf-synth: $(SDF_NETLIST)
 	    "$$((cells - bufs)) cells without the buffers (see flow/sdf/config.mk)"
 
 sdf-sta: sdf-synth
-	@NETLIST=$(SDF_NETLIST) LIBERTY=$(SDF_SLOW_LIB) \
+	@NETLIST=$(SDF_NETLIST) LIBERTY=$(SDF_SLOW_LIB) LIBERTY_FAST=$(SDF_FAST_LIB) \
 	    $(STA) -no_splash -exit flow/sdf/sta.tcl > $(SDF_SYNTH)/sta.log 2>&1 \
 	    || { tail -20 $(SDF_SYNTH)/sta.log; echo "sdf-sta: FAIL"; exit 1; }
 	@sed -n '/== worst setup path/,/== worst hold path/p' $(SDF_SYNTH)/sta.log | head -120
-	@grep -q "^sdf-sta: worst setup slack" $(SDF_SYNTH)/sta.log \
-	    || { echo "sdf-sta: no slack line"; exit 1; }
-	@grep "^sdf-sta: worst setup slack" $(SDF_SYNTH)/sta.log
+	@! grep -E '^(Warning|Error)' $(SDF_SYNTH)/sta.log \
+	    || { echo "sdf-sta: FAIL (the warnings above)"; exit 1; }
+	@test "$$(grep -c '^sdf-sta: worst' $(SDF_SYNTH)/sta.log)" -eq 4 \
+	    || { echo "sdf-sta: not every slack line"; exit 1; }
+	@sed -n '/== skew bound paths/,/^sdf-sta: /{/^sdf-sta: /!p}' $(SDF_SYNTH)/sta.log
+	@grep "^sdf-sta: worst" $(SDF_SYNTH)/sta.log
 
 # ------------------------------------------------------------------ sdf layout (release only, not in CI)
 # sdf-pnr: the stock flow takes sdf_top to a routed, extracted layout (SDF_PNR_CORES cores) and

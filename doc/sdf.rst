@@ -198,12 +198,15 @@ flop later, at *e + SDLY + 3*.
 first synchronizer flop sees the active level (high for CLK.CKPOL = 0, low for 1) after seeing the
 other level at *f - 1*. The bit is the data sampled one edge earlier: **s_k = f - 1**. Modulators
 change their data shortly after their active edge (hold time of a few ns); the sample from
-before the edge is the stable one. Requirements on ``sdf_mclk_in``: period at least 4 clk cycles
-(50 ns), each level at least 1.5 clk cycles. Detected edges are then at least 3 clk cycles apart.
-A modulator clock outside these limits can bring bits faster than the data filter takes them: a new
-integrator snapshot then overwrites one still waiting for the comb, and the comb's hold register
-is overwritten while busy, so samples are lost or wrong and the fixed latency of 5.4 does not
-hold, with no status bit to show it.
+before the edge is the stable one while the clock pin's path to its first flop is not longer than
+the data pin's by more than that hold time. The block's timing constraints bound that difference
+to 2 ns (the two flops' setup and hold included), so external mode assumes the data held at least
+2 ns after the active edge at the block's pins, the isolator's channel-to-channel skew taken off.
+Requirements on ``sdf_mclk_in``: period at least 4 clk cycles (50 ns), each level at least 1.5 clk
+cycles. Detected edges are then at least 3 clk cycles apart. A modulator clock outside these limits
+can bring bits faster than the data filter takes them: a new integrator snapshot then overwrites
+one still waiting for the comb, and the comb's hold register is overwritten while busy, so samples
+are lost or wrong and the fixed latency of 5.4 does not hold, with no status bit to show it.
 
 4.3 Manchester mode (CLK.MAN = 1, CLK.MODE = 0)
 -----------------------------------------------

@@ -2,8 +2,9 @@
 # lint-bea: Verilator -Wall and slang -Wextra on rtl/bea/bea.f (the Makefile's lint target runs
 # verible's format check on rtl/bea); elab-bea: Yosys structural checks and the generic cell
 # count (flow/bea/elab.tcl); bea-synth: the stock flow's synthesis of bea_top on two cores and
-# its cell count; bea-sta: OpenSTA on that netlist at the slow corner, data pins only (before
-# placement).
+# its cell count; bea-sta: OpenSTA on that netlist before placement, ideal clocks, data pins
+# only: setup at the slow corner, hold of the port paths at the fast corner; fails on a warning
+# or a negative setup slack.
 .PHONY: lint-bea elab-bea bea-synth bea-sta
 lint: lint-bea
 elab: elab-bea
@@ -31,6 +32,7 @@ BEA_PLATFORM := ihp-sg13g2
 BEA_NETLIST  := $(BEA_SYNTH)/results/$(BEA_PLATFORM)/bea_top/base/1_2_yosys.v
 BEA_STAT     := $(BEA_SYNTH)/reports/$(BEA_PLATFORM)/bea_top/base/synth_stat.txt
 BEA_SLOW_LIB  = $(FLOW_HOME)/platforms/$(BEA_PLATFORM)/lib/sg13g2_stdcell_slow_1p08V_125C.lib
+BEA_FAST_LIB  = $(FLOW_HOME)/platforms/$(BEA_PLATFORM)/lib/sg13g2_stdcell_fast_1p32V_m40C.lib
 
 bea-synth:
 	@test -n "$(FLOW_HOME)" || { echo "bea-synth: FLOW_HOME is not set"; exit 1; }
@@ -46,10 +48,12 @@ bea-synth:
 	  echo "bea-synth: bea_top $$cells cells ($$bufs buffers, $$flops flops), $$area um2"
 
 bea-sta: bea-synth
-	@NETLIST=$(BEA_NETLIST) LIBERTY=$(BEA_SLOW_LIB) \
+	@NETLIST=$(BEA_NETLIST) LIBERTY=$(BEA_SLOW_LIB) LIBERTY_FAST=$(BEA_FAST_LIB) \
 	    $(STA) -no_splash -exit flow/bea/sta.tcl > $(BEA_SYNTH)/sta.log 2>&1 \
 	    || { tail -20 $(BEA_SYNTH)/sta.log; echo "bea-sta: FAIL"; exit 1; }
 	@sed -n '/== worst setup path/,/== worst hold path/p' $(BEA_SYNTH)/sta.log | head -120
-	@grep -q "^bea-sta: worst setup slack" $(BEA_SYNTH)/sta.log \
-	    || { echo "bea-sta: no slack line"; exit 1; }
-	@grep "^bea-sta: worst setup slack" $(BEA_SYNTH)/sta.log
+	@! grep -E '^(Warning|Error)' $(BEA_SYNTH)/sta.log \
+	    || { echo "bea-sta: FAIL (the warnings above)"; exit 1; }
+	@test "$$(grep -c '^bea-sta: worst' $(BEA_SYNTH)/sta.log)" -eq 3 \
+	    || { echo "bea-sta: not every slack line"; exit 1; }
+	@grep "^bea-sta: worst" $(BEA_SYNTH)/sta.log

@@ -2,8 +2,9 @@
 # lint-env: Verilator -Wall and slang -Wextra on rtl/env/env.f (the Makefile's lint target runs
 # verible's format check on rtl/env); elab-env: Yosys structural checks and the generic cell
 # count (flow/env_elab.tcl); env-synth: the stock flow's synthesis of env_top on two cores and
-# its cell count; env-sta: OpenSTA on that netlist at the slow corner, data pins only (before
-# placement).
+# its cell count; env-sta: OpenSTA on that netlist before placement, ideal clocks, data pins
+# only: setup at the slow corner, hold of the port paths at the fast corner; fails on a warning
+# or a negative setup slack.
 .PHONY: lint-env elab-env env-synth env-sta
 lint: lint-env
 elab: elab-env
@@ -31,6 +32,7 @@ ENV_PLATFORM := ihp-sg13g2
 ENV_NETLIST  := $(ENV_SYNTH)/results/$(ENV_PLATFORM)/env_top/base/1_2_yosys.v
 ENV_STAT     := $(ENV_SYNTH)/reports/$(ENV_PLATFORM)/env_top/base/synth_stat.txt
 ENV_SLOW_LIB  = $(FLOW_HOME)/platforms/$(ENV_PLATFORM)/lib/sg13g2_stdcell_slow_1p08V_125C.lib
+ENV_FAST_LIB  = $(FLOW_HOME)/platforms/$(ENV_PLATFORM)/lib/sg13g2_stdcell_fast_1p32V_m40C.lib
 
 env-synth:
 	@test -n "$(FLOW_HOME)" || { echo "env-synth: FLOW_HOME is not set"; exit 1; }
@@ -46,10 +48,12 @@ env-synth:
 	  echo "env-synth: env_top $$cells cells ($$bufs buffers, $$flops flops), $$area um2"
 
 env-sta: env-synth
-	@NETLIST=$(ENV_NETLIST) LIBERTY=$(ENV_SLOW_LIB) \
+	@NETLIST=$(ENV_NETLIST) LIBERTY=$(ENV_SLOW_LIB) LIBERTY_FAST=$(ENV_FAST_LIB) \
 	    $(STA) -no_splash -exit flow/env/sta.tcl > $(ENV_SYNTH)/sta.log 2>&1 \
 	    || { tail -20 $(ENV_SYNTH)/sta.log; echo "env-sta: FAIL"; exit 1; }
 	@sed -n '/== worst setup path/,/== worst hold path/p' $(ENV_SYNTH)/sta.log | head -120
-	@grep -q "^env-sta: worst setup slack" $(ENV_SYNTH)/sta.log \
-	    || { echo "env-sta: no slack line"; exit 1; }
-	@grep "^env-sta: worst setup slack" $(ENV_SYNTH)/sta.log
+	@! grep -E '^(Warning|Error)' $(ENV_SYNTH)/sta.log \
+	    || { echo "env-sta: FAIL (the warnings above)"; exit 1; }
+	@test "$$(grep -c '^env-sta: worst' $(ENV_SYNTH)/sta.log)" -eq 3 \
+	    || { echo "env-sta: not every slack line"; exit 1; }
+	@grep "^env-sta: worst" $(ENV_SYNTH)/sta.log

@@ -2,7 +2,8 @@
 # lsc_top and of the engine pair lsc_usp_pair, hooked into lint and elab; lsc-synth, the stock
 # flow's synthesis of lsc_top at the pair's width and groups (two cores; the two trees stay
 # modules of their own, and the counts are the design totals), and lsc-sta, OpenSTA on that
-# netlist at the slow corner, data pins only (before placement).
+# netlist before placement, ideal clocks, data pins only: setup at the slow corner, hold of the
+# port paths at the fast corner; fails on a warning or a negative setup slack.
 .PHONY: lint-lsc elab-lsc lsc-synth lsc-sta
 lint: lint-lsc
 elab: elab-lsc
@@ -41,6 +42,7 @@ LSC_PLATFORM := ihp-sg13g2
 LSC_NETLIST  := $(LSC_SYNTH)/results/$(LSC_PLATFORM)/lsc_top/base/1_2_yosys.v
 LSC_STAT     := $(LSC_SYNTH)/reports/$(LSC_PLATFORM)/lsc_top/base/synth_stat.txt
 LSC_SLOW_LIB  = $(FLOW_HOME)/platforms/$(LSC_PLATFORM)/lib/sg13g2_stdcell_slow_1p08V_125C.lib
+LSC_FAST_LIB  = $(FLOW_HOME)/platforms/$(LSC_PLATFORM)/lib/sg13g2_stdcell_fast_1p32V_m40C.lib
 lsc-synth:
 	@test -n "$(FLOW_HOME)" || { echo "lsc-synth: FLOW_HOME is not set"; exit 1; }
 	@mkdir -p $(LSC_SYNTH)
@@ -57,10 +59,12 @@ lsc-synth:
 	  echo "lsc-synth: lsc_top $$cells cells ($$bufs buffers, $$flops flops), $$area um2"
 
 lsc-sta: lsc-synth
-	@NETLIST=$(LSC_NETLIST) LIBERTY=$(LSC_SLOW_LIB) \
+	@NETLIST=$(LSC_NETLIST) LIBERTY=$(LSC_SLOW_LIB) LIBERTY_FAST=$(LSC_FAST_LIB) \
 	    $(STA) -no_splash -exit flow/lsc/sta.tcl > $(LSC_SYNTH)/sta.log 2>&1 \
 	    || { tail -20 $(LSC_SYNTH)/sta.log; echo "lsc-sta: FAIL"; exit 1; }
 	@sed -n '/== worst setup path/,/== worst hold path/p' $(LSC_SYNTH)/sta.log | head -120
-	@grep -q "^lsc-sta: worst setup slack" $(LSC_SYNTH)/sta.log \
-	    || { echo "lsc-sta: no slack line"; exit 1; }
-	@grep "^lsc-sta: worst setup slack" $(LSC_SYNTH)/sta.log
+	@! grep -E '^(Warning|Error)' $(LSC_SYNTH)/sta.log \
+	    || { echo "lsc-sta: FAIL (the warnings above)"; exit 1; }
+	@test "$$(grep -c '^lsc-sta: worst' $(LSC_SYNTH)/sta.log)" -eq 3 \
+	    || { echo "lsc-sta: not every slack line"; exit 1; }
+	@grep "^lsc-sta: worst" $(LSC_SYNTH)/sta.log
