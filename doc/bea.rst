@@ -695,12 +695,14 @@ make target            result
 ``lint-bea``           Verilator -Wall and slang -Wextra clean (the shared waivers only)
 ``elab-bea``           hierarchy, proc, check -assert, no latch or SR cell, no combinational
                        loop; 116,767 generic cells, flat
-``bea-synth``          stock flow synthesis of ``bea_top``: 242,704 cells (132,399 buffers,
-                       22,491 flops), 2,960,413 um2
-``bea-sta``            slow corner, data pins, before placement: worst setup slack +0.285 ns at
-                       12.5 ns (``regs_addr_q`` to the write strobe flop of ``bea_regs``),
-                       worst hold slack +0.038 ns; the margin moved between +0.29 and +0.97 ns
-                       over the last two syntheses of near-identical RTL
+``bea-synth``          stock flow synthesis of ``bea_top``: 244,290 cells (133,193 buffers,
+                       22,491 flops), 2,975,313 um2
+``bea-sta``            slow corner, data pins, before placement: worst setup slack +0.865 ns at
+                       12.5 ns (``u_energy_in`` result row to the max-hold write data of
+                       ``bea_avg``); the margin moved between +0.29 and +0.97 ns over
+                       syntheses of near-identical RTL; port-path hold at the fast corner,
+                       ideal clocks: -0.229 ns from the inputs, -0.470 ns to the outputs
+                       (repaired in layout)
 =====================  ========================================================================
 
 About 16,000 of the flops are the storage of section 6 and most of the other cells are its read

@@ -596,8 +596,8 @@ generic cells, design totals                ``lsc_usp_pair`` 42,944 cells (SRAM 
 ``make lsc-synth``, stock flow synthesis    2,921 cells (151 buffers, 636 flops), 56,316 um2;
 of ``lsc_top`` (W 181, G 7, DELAY 2)        the trees stay modules of their own (431 and 440
                                             cells: different structures)
-``make lsc-sta``, slow corner, data pins,   worst setup slack +6.11 ns (APB address to an
-before placement, 12.5 ns, 30 % I/O delay   ST_BIT flop); no path needs a further stage
+``make lsc-sta``, slow corner, data pins,   worst setup slack +6.282 ns (APB address to the
+before placement, 12.5 ns, 30 % I/O delay   write-verdict flop); no path needs a further stage
 ==========================================  =====================================================
 
 A register stage in the compare path would add one edge to ``LSC_DET_LAT``; none is needed at

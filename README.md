@@ -297,8 +297,8 @@ What runs and passes, each with the make target that shows it:
 | decision latency, every processed spectrum (805 top-level, 64 system) | 9 cycles after the last bin on the stream, 10 after the B handshake on the tap | fixed, as specified | `make bea-tests` |
 | tap throughput, back-to-back 16-beat bursts of all eight channels | 96 bursts, 1,536 beats, each burst's 16 beats on consecutive cycles (two bins per cycle), energies exact | none lost | `make bea-tests` |
 | Yosys generic cells, `bea_top` flat | 116,767 | reported | `make elab` |
-| cells after the flow's synthesis | 242,704, of them 132,399 buffers, 22,491 flops, 2.96 mm2 | reported | `make bea-synth` |
-| worst setup slack at 80 MHz, slow corner, before placement, data pins | +0.285 ns | >= 0 | `make bea-sta` |
+| cells after the flow's synthesis | 244,290, of them 133,193 buffers, 22,491 flops, 2.98 mm2 | reported | `make bea-synth` |
+| worst setup slack at 80 MHz, slow corner, before placement, data pins | +0.865 ns | >= 0 | `make bea-sta` |
 | RTL line / branch coverage over `rtl/bea/*.v` (no exclusions) | 98.3 % / 98.7 %: 57 of 58 lines, 156 of 158 branches; 18 of 18 cover points | 90 % | `make coverage` |
 | proofs (level hysteresis and debounce, the tap never loses a beat, APB rules), each with its SVA twin | 3 of 3 | key properties | `make formal` |
 | one-line RTL mutants (5 control, 5 datapath) | 9 killed, 1 proved equivalent | survivors <= 2 waived | `make mutants` |
@@ -428,8 +428,9 @@ Each line: what, and why.
   injection runs at DELAY 2 only; CYCLE reads are checked to within one sample.
 - Companion blocks: the envelope demodulator, the band-energy alarm and the lockstep
   comparator have been synthesized and timed before placement only; none has a layout run.
-  The alarm's slack before placement varied from +0.29 to +0.97 ns between two syntheses of
-  nearly the same RTL; the demodulator's critical paths carry about 3 ns of fan-out buffering.
+  The alarm's slack before placement varied from +0.29 to +0.97 ns between syntheses of
+  nearly the same RTL (+0.865 ns on the current RTL); the demodulator's critical paths carry
+  about 3 ns of fan-out buffering.
   Both synthesized counts are dominated by the buffers that the flow's mapping script puts on
   every net of fan-out above about three, here mostly the wide flop-storage read ports (the
-  alarm: 132,399 of 242,704 cells, 2.96 mm2).
+  alarm: 133,193 of 244,290 cells, 2.98 mm2).
