@@ -245,7 +245,7 @@ an empty band (E = 0). Bands may overlap. For a good spectrum::
    E[b] = sum_{k = LO}^{HI} X[k]^2        exact, unsigned, 36 bits
 
 ``X[k]^2 <= 2^30`` (at -32768); 32 of them make at most ``2^35``, which needs 36 bits
-(``BEA_E_W``). ``bea_energy`` squares two bins per cycle with |X| split into two bytes
+(``BEA_E_W``). ``bea_energy`` squares two bins per cycle with ``|X|`` split into two bytes
 (``|X|^2 = h^2 2^16 + 2 h l 2^8 + l^2``, exact), adds the pair's contribution to each band
 (32 bits) and accumulates (36 bits).
 
