@@ -103,8 +103,12 @@ Release targets, not part of CI:
   margin at the SRAM macros' inputs only, repaired after global route (`flow/hold_macro.tcl`)
   so that detailed route routes the delay cells in its one pass, then the sign-off check `make
   pnr-report` (also alone on an existing run): it fails on a missing report or section, an
-  unrouted net, a router DRC violation, or negative setup or hold slack at the slow (1.08 V) or
-  fast (1.32 V) corner, and prints the figures below.
+  unrouted net, a router DRC violation, a port without its external delay, or negative setup or
+  hold slack at the slow (1.08 V) or fast (1.32 V) corner, over all paths and over the paths
+  from the inputs and to the outputs apart, and prints the figures below. The ports carry a
+  maximum delay of 30 % of the period and a minimum of 0 ns at the inputs and -0.35 ns at the
+  outputs (`flow/constraint.sdc`, each with its reason), so hold at every port path is checked
+  and repaired with no credit from outside.
 - `make sdf-pnr`, `make sdf-pnr-report`: the same flow and sign-off check for `sdf_top`
   (`flow/sdf/`); `make sdf-gl-test`, `make sdf-gl-xreset`: the front end's synthesized netlist
   under Icarus with the IHP cell models, the top-level test `reset_mid` judged by the model's
@@ -199,10 +203,12 @@ Measured figures (targets are the requirements'):
 | control properties proved by SymbiYosys (each also run as SVA in Verilator) | 31 | key properties | `make formal` |
 | one-line RTL mutants killed (15 control, 15 datapath) | 29 of 30, 1 waived | survivors <= 2 waived | `make mutants` |
 | 80 MHz, slow corner, before placement (data pins), trimmed build: worst path / stage D to the operand registers / stage D to the register file | +0.447 ns (loader address adder) / +6.569 ns / +4.753 ns | >= 0 | `make sta-pre` |
-| layout of the current RTL (trimmed build), 80 MHz on IHP SG13G2, after detailed route, extracted, slow corner (1.08 V) | setup +1.968 ns, hold +0.443 ns, no violating endpoint | >= 0 | `make pnr`, `make pnr-report` (not part of CI) |
-| the same, fast corner (1.32 V) | setup +6.039 ns, hold +0.039 ns (a flop-to-flop path; worst at the macro inputs +0.220 ns), no violating endpoint | >= 0 | `make pnr`, `make pnr-report` |
-| routing | every net routed, 0 router DRC violations, 0 antenna violations (100 diodes); 35,267 cells + 5 macros, 58 % utilization, 1.80 x 1.30 mm | clean | `make pnr`, `make pnr-report` |
-| hold repair at the macro inputs after global route | 139 delay cells; estimated worst hold at the 259 macro inputs +0.116 ns before, +0.497 ns after; extracted after route +0.220 ns | >= 0 | `make pnr` (`5_1_grt.log`, `hold_macro` lines) |
+| layout of the current RTL (trimmed build), 80 MHz on IHP SG13G2, after detailed route, extracted, slow corner (1.08 V) | setup +0.106 ns (`m_axi_rdata` to the loader through six hold delay cells), hold +0.539 ns | >= 0 | `make pnr`, `make pnr-report` (not part of CI) |
+| the same, fast corner (1.32 V) | setup +5.146 ns, hold +0.047 ns (a flop to the output `m_axi_araddr`) | >= 0 | `make pnr`, `make pnr-report` |
+| the same, paths from the inputs (minimum input delay 0 ns): slow / fast | setup +0.106 / +5.146 ns, hold +1.386 / +0.341 ns | >= 0 | `make pnr`, `make pnr-report` |
+| the same, paths to the outputs (minimum output delay -0.35 ns): slow / fast | setup +5.783 / +7.343 ns, hold +0.809 / +0.047 ns | >= 0 | `make pnr`, `make pnr-report` |
+| routing | every net routed, 0 router DRC violations, 0 antenna violations (101 diodes); 36,398 cells + 5 macros, 58 % utilization, 1.80 x 1.30 mm | clean | `make pnr`, `make pnr-report` |
+| hold repair | 4,627 delay cells at clock-tree synthesis (4,349 endpoints, among them every input path and the macro inputs), 16 after global route, 17 more at the macro inputs (`flow/hold_macro.tcl`: estimated worst hold at the 259 macro inputs +0.101 ns before, +0.499 ns after; extracted after route +0.302 ns, `flow/hold_gap.tcl`) | >= 0 | `make pnr` (`4_1_cts.log`, `5_1_grt.log`) |
 | synthesized netlist, top-level DCT test, 6 ticks (Icarus, cell models without timing) | 6 of 6 spectra bit-exact, 203 checks | pass | `make gl-test` |
 | synthesized netlist, reset from unknown state, 6 reset and 48 idle cycles | no unknown bit in 1,802 output checks | 0 | `make gl-xreset` |
 
@@ -358,14 +364,19 @@ Each line: what, and why.
   assertion support is partial); the Verilator builds run them.
 - In Verilator a flop with an asynchronous reset that is already low at time zero sees no reset
   edge until the first clock; the top-level bench enables the AXI checker after that edge.
-- Engine layout: the fast-corner hold slack is +0.039 ns on a flop-to-flop path, inside the
-  flow's 0.1 ns repair margin but thin; the extracted hold at the macro inputs came out 0.03 to
-  0.35 ns below the global-route estimate (the extracted clock tree to the launching flops is
-  faster than estimated by more than the branches to the macros), which the 0.4 ns macro-only
-  margin of `flow/hold_macro.tcl` covers in this run, not by construction. Routing uses Metal2
-  and Metal3 almost alone, and a full layout takes about three hours on this machine under
-  load. The worst path before placement is the loader's address adder at +0.45 ns
-  (`make sta-pre`).
+- Engine layout: the slow-corner setup slack is +0.106 ns, on a path from `m_axi_rdata` into
+  the loader. With a minimum input delay of 0 ns, hold repair puts delay cells on the input
+  paths (six on that one); they are sized for hold at the fast corner and are about twice as
+  slow at the slow corner, which takes most of the setup margin that path had (the previous
+  layout, with one delay for both checks, had +1.968 ns). A register on the read data before
+  the loader would give it back; the engine does not grow after release 1.0, so it is not
+  done. The fast-corner hold slack is +0.047 ns, on a flop-to-output path, inside the flow's
+  0.1 ns repair margin but thin. The extracted hold at the macro inputs came out below the
+  global-route estimate in the last two layouts (+0.302 ns against +0.499 ns in this one),
+  which the 0.4 ns macro-only margin of `flow/hold_macro.tcl` covers in these runs, not by
+  construction. Routing uses Metal2 and Metal3 almost alone, and a full layout takes about two
+  and a half hours on this machine under load. The worst path before placement is the
+  loader's address adder at +0.45 ns (`make sta-pre`).
 - Sigma-delta front end layout: not signed off. `make sdf-pnr` ran on the release 1.0 RTL and
   was stopped in detailed route (first pass 52,535 violations, the second under way) when the
   run's processes were ended; its last figures are the global-route estimate, setup +1.69 ns
@@ -374,7 +385,13 @@ Each line: what, and why.
   clock uncertainty applies to hold as well. The flow's synthesis buffers (81,771 of 154,975
   cells in `make sdf-synth`) come from the mapping script's buffering pass, not from the RTL;
   `REMOVE_ABC_BUFFERS` in `flow/sdf/config.mk` removes them at floorplan, and the layout's
-  resizer buffers again where timing needs it.
+  resizer buffers again where timing needs it. Those figures are of the old constraint file;
+  `flow/sdf/constraint.sdc` now carries minimum port delays (0 ns in, -0.35 ns out) and bounds
+  each modulator clock and data pin's path to its first synchronizer flop to 0 .. 2.5 ns
+  beyond the input delay (a 2 ns data hold assumed of the modulator, specification 4.2); no
+  layout has yet shown that window met after clock-tree synthesis and hold repair. Before
+  placement, with ideal clocks, the port paths miss hold by 0.229 ns from the inputs and
+  0.470 ns to the outputs (`make sdf-sta`), as in every block: hold is repaired in layout.
 - Sigma-delta front end: modulator clocks outside the limits of specification 4.2 are not
   tested; there a new snapshot can overwrite one still waiting for the comb, so samples are
   lost or wrong and the fixed latency is not held, with no status bit (specification 4.2).
@@ -428,6 +445,10 @@ Each line: what, and why.
   injection runs at DELAY 2 only; CYCLE reads are checked to within one sample.
 - Companion blocks: the envelope demodulator, the band-energy alarm and the lockstep
   comparator have been synthesized and timed before placement only; none has a layout run.
+  Their constraint files carry the same minimum port delays as the engine's; before placement,
+  with ideal clocks, their port paths miss hold at the fast corner by up to 0.229 ns from the
+  inputs and 0.470 ns to the outputs (`make env-sta`, `bea-sta`, `lsc-sta`), which only a
+  layout's hold repair can show closed.
   The alarm's slack before placement varied from +0.29 to +0.97 ns between syntheses of
   nearly the same RTL (+0.865 ns on the current RTL); the demodulator's critical paths carry
   about 3 ns of fan-out buffering.
