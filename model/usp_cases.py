@@ -160,16 +160,7 @@ def frames_minus1(rng, channels, frames):
 
 
 def frames_fir_main(rng, channels, frames):
-    taps = fir_taps()
-    makers = [
-        lambda r: frame_fir_saturating(r, taps),
-        frame_noise,
-        frame_tone,
-        frame_fir_step,
-        frame_square,
-        frame_bearing,
-    ]
-    out = [makers[n % len(makers)](rng) for n in range(channels * frames)]
+    out = frames_fir_mixed(rng, channels, frames)
     out[7] = frame_const(Q15_MIN)
     out[14] = frame_const(Q15_MAX)
     return out
