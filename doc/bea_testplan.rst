@@ -182,9 +182,9 @@ property also runs as concurrent SVA in Verilator under the unit test's stimulus
 proof          property                                                          twin (bench)
 =============  ================================================================  ========================
 ``bea_tap``    every W beat a tracked burst takes becomes a pair token with its  ``bea_tap_chk``
-               beat number, bins and channel (the tap never loses a beat); every (``formal_sva_axitap``,
-               close with the burst's bad and ok flags; outside, overlap and     also bound in every top
-               stray flags; for any bus input and settings                       and system run)
+               beat number, bins and channel (the tap never loses a beat);       (``formal_sva_axitap``,
+               every close with the burst's bad and ok flags; outside, overlap   also bound in every top
+               and stray flags; for any bus input and settings                   and system run)
 ``bea_level``  the level table for every band and level: set at or over          ``bea_level_formal_sva``
                16 x SET after N_SET good spectra, clear under 16 x CLR after     (``formal_sva_level``)
                N_CLR, bad spectra neither count nor break a run, BEN 0 and EN 0

@@ -303,7 +303,7 @@ cover point                     event                                           
 ``c_evf_hi_vote_clear``         HI cleared by a vote while running              evf, rand*
 ``c_evf_bypass_set``            HI set in bypass                                cmp_hyst, evf
 ``c_man_bit``                   a Manchester bit decoded                        man8, man_err
-``c_man_two_bits``            two or more channels decode a bit at one edge   man8
+``c_man_two_bits``              two or more channels decode a bit at one edge   man8
 ``c_man_error``                 a decode error                                  man_err, rand*
 ``c_meta_hold``                 the metastability model holds a first flop      rand*
 ==============================  ==============================================  =================
@@ -362,8 +362,8 @@ hold count of an age-2 result one short              sdf_comb proof, twin,   p_o
                                                      unit sdf_comb, thru8    a cycle early; FIFO write
                                                                              latency 19
 i-th offer kept while level + i <= 16                sdf_fifo proof, twin    induction fails; twin
-no commit of a staged offset set at a stop           sdf_shadow proof, twin, induction fails; a_in_force;
-                                                     live_upd                PEND read (1, model 0)
+no commit of a staged offset set at a stop           sdf_shadow proof,       induction fails; a_in_force;
+                                                     twin, live_upd          PEND read (1, model 0)
 Manchester window 3P/4 .. (5P + 4)/4                 unit sdf_mdec, man_err  decode error one edge late
 vote setting at n_over >= T - 1                      unit sdf_evf, evf       vote flag, live HI edge
 ===================================================  ======================  =========================
@@ -465,8 +465,8 @@ sdf_shadow  new: the staged live settings of sdf_regs. Per channel    k-inductio
             of the update rule of 5.5 and 6.5; they change only at a  formal_sva_shadow
             boundary, at a stop or by a write while the filter does
             not run, and only to the whole staged set (no mix of old
-            and new values); PEND follows the model. Which writes are
-            accepted is taken from the register bank's own error
+            and new values); PEND follows the model. Which writes
+            are accepted is taken from the register bank's own error
             decision (the access rules are sdf_regs')
 sdf_regs    updated to 1.1: the register model gains the second       k-induction with
             block, the staged sets, the new lock and range rules,     lemmas (bitwuzla);
