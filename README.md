@@ -198,7 +198,7 @@ Measured figures (targets are the requirements'):
 | `usp_xbar_rd` cells, trimmed / all-ones | 55 / 725 | reported | `make elab` |
 | `usp_xbar_wr` cells, trimmed / all-ones | 6 / 258 | reported | `make elab` |
 | `usp_rot` cells (same in both builds) | 640 | reported | `make elab` |
-| RTL line / branch coverage over `rtl/*.v`, unit, top and random runs (17 points excluded, each with its reason) | 100 % / 100 %: 127 of 127 lines, 248 of 248 branches (93.4 % / 96.9 % before exclusions) | 90 % | `make coverage` |
+| RTL line / branch coverage over `rtl/*.v`, unit, top and random runs (17 points excluded, each with its reason) | 100 % / 100 %: 126 of 126 lines, 248 of 248 branches | 90 % | `make coverage` |
 | test-plan cover points hit (rotating region included) | 138 of 138 | all | `make coverage` |
 | control properties proved by SymbiYosys (each also run as SVA in Verilator) | 31 | key properties | `make formal` |
 | one-line RTL mutants killed (15 control, 15 datapath) | 29 of 30, 1 waived | survivors <= 2 waived | `make mutants` |
