@@ -1260,18 +1260,7 @@ module tb_top;
     tick_force = 1'b0;
     check(u_mem.load_next_addr == prog_base + 4 * img_words, "image not read to its end");
     // frame 1 from T+L exactly (a tick in T+L is accepted), then periods L .. L+period_extra
-    u_tick.period_min = case_latency;
-    u_tick.period_max = case_latency + period_extra;
-    u_tick.start(arm_t + case_latency, ticks - 1);
-    waited = 0;
-    @(posedge clk);
-    while (!u_tick.done()) begin
-      if (waited > ticks * (case_latency + period_extra + 10) + 100)
-        $fatal(1, "tb_top: tick schedule did not finish");
-      waited = waited + 1;
-      @(posedge clk);
-    end
-    wait_drained();
+    run_ticks(ticks - 1, arm_t + case_latency - tb_cycle);
     stop_engine();
     arm_watch = 1'b0;
     u_sensor.fetch_first = 0;
