@@ -193,17 +193,24 @@ engine's specification, AXI4 master rules): one ID (0), 16-beat INCR bursts of 4
 before the burst's first W beat.
 
 Bursts. A burst *opens* in the first cycle of its AWVALID (a flop remembers an AWVALID held
-without AWREADY, so a held AW opens once). The tap counts bursts opened and not yet answered
-(``tap_out_cnt_q``, 0..3, saturating). A B handshake answers the oldest one; a B with none
-outstanding is *stray*: ignored, counted in TAP_CNT.STRAY and STATUS.STRAY. "Outstanding" is
-counted before the cycle: a burst that opens in the cycle of a B is not answered by that B.
+without AWREADY, so a held AW opens once). One flag, ``tap_out_q``, marks a burst opened and
+not yet answered. A B handshake while it is set answers that burst; a B with none outstanding
+is *stray*: ignored, counted in TAP_CNT.STRAY and STATUS.STRAY. "Outstanding" is taken before
+the cycle: a burst that opens in the cycle of a B is not answered by that B, and the flag stays
+set for it.
 
-Tracking. A burst that opens while none is outstanding (a B in that same cycle does not count
-as answered yet) is *tracked*: its address is decoded and it takes the next W beats. A burst
-that opens while one is outstanding is an *overlap*: it is not tracked, its beats and B feed
-nothing, and it is counted (TAP_CNT.OVERLAP, STATUS.OVERLAP). The engine never overlaps; a
-second AW before B from another master loses that burst, never the tracked one. At most one
-burst is tracked; it ends with its B.
+Tracking. A burst that opens is *tracked* (its address is decoded and it takes the next W
+beats) unless a B answers an outstanding burst in its opening cycle. A burst that opens while
+one is outstanding is an *overlap*, counted in TAP_CNT.OVERLAP and STATUS.OVERLAP. With the
+engine's pattern an overlap follows only a burst whose B never comes (a drain cut by a reset
+of the engine or of the bus), so an overlap *abandons* the outstanding burst: a tracked one
+ends without a spectrum, as a dropped one does (no result, no decision, nothing counted; its
+partial sums are cleared), and the overlap is tracked in its place. The exception is an
+overlap that opens in the cycle of a B: that B answers the outstanding burst (which closes as
+usual), and the overlap is not tracked (its beats feed nothing; the next B answers it). At
+most one burst is outstanding and at most one is tracked, and a burst left without its B
+holds the tap only until the next AW. Outside the engine's pattern (a second AW before B,
+from another master) the older burst is lost and the next B is taken for the newer one.
 
 Slot to channel. With base B (TAP_BASE), stride S (TAP_STRIDE), both multiples of 64, and
 channel count N (TAP_CHANS, 1..8), the slot of channel c < N is the 64 bytes at
@@ -222,7 +229,9 @@ is first; W beats at other times are ignored.
 Bad burst. A tracked burst in a slot is bad if any of: AWLEN != 15, AWSIZE != 2, AWBURST != 1
 (INCR), AWID != 0 (each sampled in the opening cycle), address not at the slot start, a beat
 with WSTRB != 1111, WLAST on a beat other than 15, no WLAST on beat 15, B before WLAST
-(including the B in the cycle of WLAST: beats at that edge count), BRESP != OKAY, BID != 0.
+(including the B in the cycle of WLAST: beats at that edge count), BRESP != OKAY, BID != 0,
+a W beat in the opening cycle of an overlap (its token would ride with the abandoned burst's
+close; the engine's AWVALID leads its first W beat, so the engine never does this).
 The spectrum ends at the B handshake: its energies are committed only then (section 7), so a
 burst whose B is not OKAY never reaches ENERGY, AVG, MAX or a level.
 
@@ -519,11 +528,12 @@ regs_tap_stride     in   26     TAP_STRIDE[31:6]
 regs_tap_chans      in   4      TAP_CHANS
 tap_b_hs            out  1      ``tap_bvalid & tap_bready`` (combinational, to ``bea_in``)
 tap_tok_valid_q     out  1      a pair token, at w + 1 for a beat at w
-tap_tok_close_q     out  1      the tracked burst closes (at b + 1 for its B at b)
+tap_tok_close_q     out  1      the tracked burst closes (at b + 1 for its B at b; at o + 1,
+                                with ok = 0, when an overlap opening at o abandons it)
 tap_tok_idx_q       out  4      beat number n
 tap_tok_x0_q        out  16     bin 2n (wdata 15:0)
 tap_tok_x1_q        out  16     bin 2n+1 (wdata 31:16)
-tap_tok_chan_q      out  3      channel of the burst's slot
+tap_tok_chan_q      out  3      channel of the burst's slot (on a close, the closing burst's)
 tap_tok_bad_q       out  1      with close: the burst is bad (4.4)
 tap_tok_ok_q        out  1      with close: TAP_EN, EN and SRC held over the span
 tap_outside_q       out  1      one cycle after an outside burst opened (TAP_EN = 1)
@@ -534,7 +544,7 @@ tap_stray_q         out  1      one cycle after a stray B (TAP_EN = 1)
 Slot starts ``B + c*S`` (26 bits each) are registered from the settings every cycle; the
 settings are locked while TAP_EN = 1 and TAP_EN is written at least two edges after them, so
 the registered starts are settled when the tap is enabled. Tokens of an outside burst are not
-produced; its B still ends the tracking.
+produced; its B, or an overlap, still ends the tracking.
 
 10.4 ``bea_energy``
 -------------------
