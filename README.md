@@ -202,7 +202,7 @@ Measured figures (targets are the requirements'):
 | test-plan cover points hit (rotating region included) | 138 of 138 | all | `make coverage` |
 | control properties proved by SymbiYosys (each also run as SVA in Verilator) | 31 | key properties | `make formal` |
 | one-line RTL mutants killed (15 control, 15 datapath) | 29 of 30, 1 waived | survivors <= 2 waived | `make mutants` |
-| 80 MHz, slow corner, before placement (data pins), trimmed build: worst path / stage D to the operand registers / stage D to the register file | +0.447 ns (loader address adder) / +6.569 ns / +4.753 ns | >= 0 | `make sta-pre` |
+| 80 MHz, slow corner, before placement (data pins), trimmed build: worst path / stage D to the operand registers / stage D to the register file | -0.030 ns (the loader's burst-address adder behind the page-room compare) / +6.270 ns / +5.184 ns | >= 0 | `make sta-pre` |
 | layout of the current RTL (trimmed build), 80 MHz on IHP SG13G2, after detailed route, extracted, slow corner (1.08 V) | setup +0.106 ns (`m_axi_rdata` to the loader through six hold delay cells), hold +0.539 ns | >= 0 | `make pnr`, `make pnr-report` (not part of CI) |
 | the same, fast corner (1.32 V) | setup +5.146 ns, hold +0.047 ns (a flop to the output `m_axi_araddr`) | >= 0 | `make pnr`, `make pnr-report` |
 | the same, paths from the inputs (minimum input delay 0 ns): slow / fast | setup +0.106 / +5.146 ns, hold +1.386 / +0.341 ns | >= 0 | `make pnr`, `make pnr-report` |
@@ -376,8 +376,11 @@ Each line: what, and why.
   global-route estimate in the last two layouts (+0.302 ns against +0.499 ns in this one),
   which the 0.4 ns macro-only margin of `flow/hold_macro.tcl` covers in these runs, not by
   construction. Routing uses Metal2 and Metal3 almost alone, and a full layout takes about two
-  and a half hours on this machine under load. The worst path before placement is the
-  loader's address adder at +0.45 ns (`make sta-pre`).
+  and a half hours on this machine under load.
+- Engine before placement: the slow-corner setup target of >= 0 is missed by 0.030 ns
+  (`make sta-pre`) on the loader's burst-address adder, whose next word address waits in the
+  same cycle for the burst length from the 4 KB page-room compare. The signed-off layout meets
+  setup and hold at both corners (`make pnr-report`).
 - Sigma-delta front end layout: not signed off. `make sdf-pnr` ran on the release 1.0 RTL and
   was stopped in detailed route (first pass 52,535 violations, the second under way) when the
   run's processes were ended; its last figures are the global-route estimate, setup +1.69 ns
@@ -456,3 +459,7 @@ Each line: what, and why.
   Both synthesized counts are dominated by the buffers that the flow's mapping script puts on
   every net of fan-out above about three, here mostly the wide flop-storage read ports (the
   alarm: 133,193 of 244,290 cells, 2.98 mm2).
+- Timestamp unit (prefix `tsu_`: a 64-bit local time advanced by a fractional addend and
+  disciplined to the fieldbus sync, frame tick generation, event latches): not built; it is
+  planned after the band-energy alarm and the lockstep comparator, and no RTL, specification
+  or tests exist yet.
