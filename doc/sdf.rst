@@ -119,7 +119,8 @@ sdf_mdat            in   8      modulator bitstreams; 1 is +1, 0 is -1; Manchest
                                 Manchester mode (4.3)
 sdf_mclk_in         in   8      modulator clocks of channels in external mode, <= clk/4
 sdf_mclk_out        out  1      modulator clock for all channels in internal mode
-sdf_sync_in         in   1      sync; a rising edge restarts the channels with SYNC_EN (5.3)
+sdf_sync_in         in   1      sync; a rising edge restarts the channels with SYNC_EN (5.3);
+                                high and low each at least 1.5 clk cycles
 PSEL                in   1      APB4 slave, 12-bit byte address, 32-bit data
 PENABLE             in   1
 PWRITE              in   1
