@@ -303,7 +303,10 @@ of the alarm ACT (disabled bands are 0).
 PRIMED[c] is 1 from the update of the first good spectrum after EN[c] rose; it clears at
 every edge that ends a cycle with EN[c] = 0, and so do the channel's levels and pins (this wins
 over an update or a decision at the same edge: a spectrum judged processed before EN fell still
-gives its counters and its decision strobe). While PRIMED[c] = 0, ENERGY, AVG and MAX of channel c read 0.
+gives its counters and its decision strobe; one whose update is cleared so, but whose decision
+edge ends a cycle with EN[c] = 1 again, decides its levels from ACT = 0, RUN = 0 on the average
+its pipeline computed, although AVG reads 0). While PRIMED[c] = 0, ENERGY, AVG and MAX of
+channel c read 0.
 A MAXCLR write (bit b of channel c) ending at edge *w* makes MAX of that band read 0 from *w*
 until the update of the next good spectrum, which then stores ``MAX = E``: exactly, a spectrum
 with update edge U (section 7) takes the clear when ``w <= U - 2``; a clear at ``U - 1`` or
@@ -394,6 +397,8 @@ bits     name      sets when                                                    
 26       OVERLAP   a burst opened while one was outstanding (TAP_EN = 1)           open + 1
 27       STRAY     a B with no burst outstanding (TAP_EN = 1)                      b + 1
 =======  ========  ==============================================================  ===========
+
+TAP_CNT (9.2) counts each OUTSIDE, OVERLAP and STRAY event at the edge given above for its bit.
 
 ``bea_irq`` is a flop, ``OR(STATUS & IRQ_EN)`` one edge behind STATUS. LIVE shows the pins;
 LEVELS[c] the per-band ACT bits.
