@@ -182,7 +182,8 @@ needed; a wider instance would add stages and change ``LSC_DET_LAT``.
 Comparison counter: ``err_cnt_q`` (register CYCLE) counts active samples. A sample's *count* is
 the number of active samples before it since the last inactive one: the first active sample
 after comparison starts (CTRL.EN written 1, or ``lsc_cmp_en`` rising) has count 0. The counter
-saturates at ``2^32 - 1``.
+saturates at ``2^32 - 1``. It counts the sample of edge *s* at edge *s + 1*, so a CYCLE read whose
+setup cycle ends at edge *q* counts the samples through that of *q - 2*.
 
 6. Error rails and two-rail code
 ================================
@@ -279,8 +280,8 @@ group.
 7. Self-test
 ============
 
-Writing ST_CTRL.START = 1 at edge *w* (while ST_CTRL.BUSY is 0; otherwise the write is ignored)
-runs, for every group at once, whether enabled or not:
+Writing ST_CTRL.START = 1 at edge *w* (while ST_CTRL.BUSY is 0 in the access cycle that edge *w*
+ends; otherwise the write is ignored) runs, for every group at once, whether enabled or not:
 
 =========  ====================================================================================
 edge       step

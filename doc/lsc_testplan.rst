@@ -34,8 +34,7 @@ vector source             in ``tb_lsc_top``: a random main vector per sample (ho
                           one sample of either side for injected mismatches.
 model comparison          ``tb_lsc_top`` compares every pin (PRDATA, PREADY, PSLVERR, the pair,
                           fatal, irq) with the model in every cycle. CYCLE reads are checked to
-                          within one sample: the specification does not fix the counter's
-                          update edge.
+                          within one sample (section 11).
 bound checkers            ``tb/checkers/lsc_apb_chk.sv`` (PREADY 1, PRDATA and PSLVERR 0
                           outside the access phase and in reset, PRDATA 0 on writes, the
                           master's handshake) and ``tb/checkers/lsc_err_chk.sv`` (pair a code
@@ -112,7 +111,8 @@ reset            resets in the middle of a self-test, of a transfer, after fatal
 apb              1,500 random transfers, legal and illegal, with rare mismatches and compare
                  enable changes
 st_busy_edge     ST_BIT writes 0 to 6 cycles after a START: refused (PSLVERR) with no state
-                 change while the self-test runs, written after
+                 change when ST_CTRL.BUSY is 1 in the setup cycle, also when the self-test
+                 ends before the access cycle; written otherwise
 faults           the comparator-internal fault injection of section 5
 ===============  ==============================================================================
 
@@ -283,10 +283,11 @@ Rows ``LC01`` .. ``LC05`` and ``LD01`` .. ``LD05`` of ``tests/mutants/mutants.ts
 11. Not covered, open points
 ============================
 
-* The live counter's update edge is not fixed by the specification; CYCLE reads are checked to
-  within one sample, FIRST_CYC exactly.
-* Whether an ST_BIT write is refused on the busy state of its setup or of its access cycle is
-  not fixed; with one APB master the two cannot differ, and the benches keep to that.
+* The live counter is compared with the model only to within one sample (``err_cnt_q`` in the
+  ``lsc_err`` bench, CYCLE reads at the top). Its update edge (specification, section 5) is
+  checked through the count it gives a mismatch: ``err_cyc_q`` and FIRST_CYC are compared
+  exactly. The ``lsc_regs`` bench checks exactly that a CYCLE read returns the counter of its
+  setup cycle.
 * The engine's own bound checkers are not run through the pair (section 6).
 
 12. Figures of this revision
