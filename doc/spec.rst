@@ -628,9 +628,11 @@ axwr_idle           out  1       nothing active or queued, no response outstandi
 
 One drain is active and one may be queued; a third request is dropped with ``axwr_err``. A
 drain is active from its start until its B response, so its bank stays busy (and a later
-store into it counts as a late drain) until the slave has answered. One
-burst of 16 beats per drain, WSTRB all ones; W never precedes AW (the first W beat
-follows AWVALID by at least one cycle).
+store into it counts as a late drain) until the slave has answered. A request in the cycle of
+the active drain's B response is not dropped: that B frees its drain, so the queued drain starts
+and the request takes its place in the queue, or, with none queued, the request starts at once.
+One burst of 16 beats per drain, WSTRB all ones; W never precedes AW (the first W beat follows
+AWVALID by at least one cycle).
 
 6.10 ``usp_loader #(LINK_MASK)`` and ``usp_validate #(LINK_MASK)``
 --------------------------------------------------------------------
