@@ -205,12 +205,16 @@ one is outstanding is an *overlap*, counted in TAP_CNT.OVERLAP and STATUS.OVERLA
 engine's pattern an overlap follows only a burst whose B never comes (a drain cut by a reset
 of the engine or of the bus), so an overlap *abandons* the outstanding burst: a tracked one
 ends without a spectrum, as a dropped one does (no result, no decision, nothing counted; its
-partial sums are cleared), and the overlap is tracked in its place. The exception is an
-overlap that opens in the cycle of a B: that B answers the outstanding burst (which closes as
-usual), and the overlap is not tracked (its beats feed nothing; the next B answers it). At
-most one burst is outstanding and at most one is tracked, and a burst left without its B
-holds the tap only until the next AW. Outside the engine's pattern (a second AW before B,
-from another master) the older burst is lost and the next B is taken for the newer one.
+partial sums are cleared), and the overlap is tracked in its place as a bad burst: the tap
+cannot tell whether the W beats that follow are the overlap's or, from a master that issues
+a second AW before its B, the older burst's (W beats follow their AWs in order), so the
+overlap is decided bad at its B and tracking is exact again from the next burst. The
+exception is an overlap that opens in the cycle of a B: that B answers the outstanding burst
+(which closes as usual), and the overlap is not tracked (its beats feed nothing; the next B
+answers it). At most one burst is outstanding and at most one is tracked, and a burst left
+without its B costs the tap its own spectrum and the next one's, never a later one. Outside
+the engine's pattern (a second AW before B) the older burst is lost, the newer one is bad,
+and a B left over is stray.
 
 Slot to channel. With base B (TAP_BASE), stride S (TAP_STRIDE), both multiples of 64, and
 channel count N (TAP_CHANS, 1..8), the slot of channel c < N is the 64 bytes at
@@ -230,8 +234,7 @@ Bad burst. A tracked burst in a slot is bad if any of: AWLEN != 15, AWSIZE != 2,
 (INCR), AWID != 0 (each sampled in the opening cycle), address not at the slot start, a beat
 with WSTRB != 1111, WLAST on a beat other than 15, no WLAST on beat 15, B before WLAST
 (including the B in the cycle of WLAST: beats at that edge count), BRESP != OKAY, BID != 0,
-a W beat in the opening cycle of an overlap (its token would ride with the abandoned burst's
-close; the engine's AWVALID leads its first W beat, so the engine never does this).
+a tracked overlap (above).
 The spectrum ends at the B handshake: its energies are committed only then (section 7), so a
 burst whose B is not OKAY never reaches ENERGY, AVG, MAX or a level.
 
@@ -539,7 +542,8 @@ tap_tok_idx_q       out  4      beat number n
 tap_tok_x0_q        out  16     bin 2n (wdata 15:0)
 tap_tok_x1_q        out  16     bin 2n+1 (wdata 31:16)
 tap_tok_chan_q      out  3      channel of the burst's slot (on a close, the closing burst's)
-tap_tok_bad_q       out  1      with close: the burst is bad (4.4)
+tap_tok_bad_q       out  1      with close: the burst is bad (4.4; on an abandoned close, from
+                                its opening and beats only, and unused)
 tap_tok_ok_q        out  1      with close: TAP_EN, EN and SRC held over the span
 tap_outside_q       out  1      one cycle after an outside burst opened (TAP_EN = 1)
 tap_overlap_q       out  1      one cycle after an overlapping burst opened (TAP_EN = 1)
