@@ -298,11 +298,10 @@ As run on this revision of the RTL (Verilator 5.052, SymbiYosys with yices).
 =================================  ============================================================
 target                             result
 =================================  ============================================================
-``make lsc-unit-tests``            8 units, seeds 1 and 2; ``unit-lsc_regs`` fails (known
-                                   failure: an ST_BIT write refused with PSLVERR still written)
-``make lsc-top-tests``             29 tests on seven builds; ``st_busy_edge_d2`` fails (the same
-                                   defect); the others pass; 665 isolated mismatches measured,
-                                   every one at the specification's edge
+``make lsc-unit-tests``            8 units, seeds 1 and 2: all 16 runs pass
+``make lsc-top-tests``             29 tests on seven builds: all pass; 665 isolated mismatches
+                                   measured (the sum of the runs' latency measurements), every
+                                   one at the specification's edge
 ``lsc-top-run/faults_f2``          5,050 comparator-internal faults injected, 5,050 detected,
                                    none silent (the same on DELAY 0 before the fault injection
                                    got a build of its own)

@@ -1,7 +1,8 @@
 // Reference model of lsc_top (lockstep comparator specification, sections 4 to 8): the unit
 // models of lsc_ref_units.sv wired as section 2 describes. The benches compare every pin of
-// the design with it in every cycle and read its state by hierarchical reference. The live
-// counter (CYCLE) is checked to within one sample: the specification does not fix its edge.
+// the design with it in every cycle and read its state by hierarchical reference; CYCLE reads
+// only to within one sample. The counter's edge (section 5) is checked exactly through the
+// count a mismatch records (err_cyc_q, FIRST_CYC) and by the register bank's unit bench.
 `timescale 1ns / 1ps
 module lsc_ref_top #(
     parameter integer W = 181,

@@ -149,7 +149,8 @@ module tb_lsc_top #(
 
   // ------------------------------------------------------------ model comparison
   // Every pin in every cycle (sampled before each rising edge). CYCLE reads: within one sample
-  // of the model (the specification does not fix the counter's update edge).
+  // of the model. The counter's edge is checked exactly through FIRST_CYC, compared here as
+  // every other read, and through err_cyc_q and the CYCLE read path in the unit benches.
   logic compare_on;
   logic cycle_read;
   assign cycle_read = psel && penable && !pwrite && paddr == LSC_A_CYCLE;
