@@ -318,15 +318,20 @@ target                             result
                                    file 105 / 29, accumulators 129 / 25, sequencer 119 / 7,
                                    controller 99 / 70, bus masters 108 / 59
 ``make coverage-lsc``              100 % of the line points (17) and branch points (52) of
-                                   ``rtl/lsc/*.v``, no exclusion; ``lsc_cmp.v`` and
-                                   ``lsc_top.v`` hold continuous assignments only, which
-                                   Verilator's line coverage does not count (as most of the
-                                   trees and rails); the 14 cover points hit
+                                   ``rtl/lsc/*.v``, no exclusion, over 16 unit runs (8 units,
+                                   seeds 1 and 2), the 17 ``lsc_top`` tests of the d2, f2 and
+                                   wide builds and a 24-flip campaign batch, all passing;
+                                   ``lsc_cmp.v`` and ``lsc_top.v`` hold continuous
+                                   assignments only, which Verilator's line coverage does not
+                                   count (as most of the trees and rails); the 14 cover
+                                   points hit
 ``make formal-lsc``                ``lsc_latency``, ``lsc_tworail``, ``lsc_selftest``,
-                                   ``lsc_top``: PASS by k-induction (depth 8 to 14, a few
-                                   seconds each); the four twins pass, seeds 1 and 2
+                                   ``lsc_top``: PASS by k-induction (depth 8 for the first
+                                   two, 14 for the last two; 1 to 3 s each); the four twins
+                                   pass, seeds 1 and 2
 ``run_mutants.sh LC01 .. LD05``    10 of 10 killed by their named targets (the benches' own
                                    checks: model comparison, unit checks, the pair wrapper's
-                                   error stop)
+                                   error stop): 5 by unit benches, 4 by ``lsc_top`` tests, 1
+                                   by a pair run
 =================================  ============================================================
 
