@@ -591,8 +591,8 @@ As measured on the RTL of this revision; no thresholds.
 ==========================================  =====================================================
 target                                      figure
 ==========================================  =====================================================
-``make elab`` (``elab-lsc``), Yosys         ``lsc_top`` 3,266 cells (the trees 543 each);
-generic cells, design totals                ``lsc_usp_pair`` 42,944 cells (SRAM macros as black
+``make elab`` (``elab-lsc``), Yosys         ``lsc_top`` 3,268 cells (the trees 543 each);
+generic cells, design totals                ``lsc_usp_pair`` 43,219 cells (SRAM macros as black
                                             boxes)
 ``make lsc-synth``, stock flow synthesis    2,921 cells (151 buffers, 636 flops), 56,316 um2;
 of ``lsc_top`` (W 181, G 7, DELAY 2)        the trees stay modules of their own (431 and 440

@@ -328,7 +328,7 @@ What runs and passes, each with the make target that shows it:
 | single faults on comparator-internal lines of the test plan (stuck-at 0, stuck-at 1, one-cycle flip) | 5,050 of 5,050 detected (mismatch, fault, code violation or self-test fail), none silent | all | `make lsc-tests` |
 | fault campaign on `lsc_usp_pair`: single-bit flips at random cycles in either engine (register file, accumulators, sequencer, controller, bus masters), DCT and FIR | 560 flips: 190 detected, 370 masked (no output of the flipped engine ever differed), 0 undetected; 190 of 190 non-masked detected | 100 % of non-masked | `make lsc-campaign` |
 | campaign latency from the flipped engine's first differing output | 2 cycles for all 105 shadow flips, 4 (DELAY + 2) for all 85 main flips | fixed | `make lsc-campaign` |
-| Yosys generic cells, `lsc_top` / `lsc_usp_pair` | 3,266 / 42,944 (SRAM macros as black boxes) | reported | `make elab` |
+| Yosys generic cells, `lsc_top` / `lsc_usp_pair` | 3,268 / 43,219 (SRAM macros as black boxes) | reported | `make elab` |
 | cells after the flow's synthesis, `lsc_top` at the pair's width (181 bits, 7 groups) | 3,002, of them 168 buffers, 637 flops | reported | `make lsc-synth` |
 | worst setup slack at 80 MHz, slow corner, before placement, data pins | +6.282 ns | >= 0 | `make lsc-sta` |
 | RTL line / branch coverage over `rtl/lsc/*.v` (no exclusions) | 100 % / 100 %: 17 of 17 lines, 52 of 52 branches; 14 of 14 cover points | 90 % | `make coverage` |
