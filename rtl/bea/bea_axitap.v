@@ -1,6 +1,7 @@
 // Band-energy alarm AXI4 write tap (band-energy alarm specification, sections 4.4 and 10.3):
 // observes AW, W and B without driving them, tracks one burst, maps its slot to a channel,
-// turns each W beat into a token of two bins and closes the burst at its B response.
+// turns each W beat into a token of two bins and closes the burst at its B response, or without
+// a result when the next AW finds it still waiting for a B that will never come.
 module bea_axitap (
     input  wire        clk,
     input  wire        rst_n,
@@ -49,8 +50,6 @@ module bea_axitap (
   `include "bea_defs.vh"
   // verilator lint_on UNUSEDPARAM
 
-  localparam [BEA_OUT_CNT_W-1:0] TAP_OUT_ZERO = {BEA_OUT_CNT_W{1'b0}};
-  localparam [BEA_OUT_CNT_W-1:0] TAP_OUT_MAX = {BEA_OUT_CNT_W{1'b1}};
   localparam integer TAP_BEAT_W = BEA_PAIR_W + 1;  // beats 0..16, saturating at 16
   localparam [TAP_BEAT_W-1:0] TAP_BEAT_LAST = BEA_BEATS[TAP_BEAT_W-1:0] - 1'b1;  // 15
   localparam [TAP_BEAT_W-1:0] TAP_BEAT_FULL = BEA_BEATS[TAP_BEAT_W-1:0];  // 16
@@ -58,7 +57,7 @@ module bea_axitap (
   // ---------------------------------------------------------------- state
   reg  [BEA_SLOT_W*BEA_NCH-1:0] tap_slot_q;  // slot start of channel c, address 31:6
   reg                           tap_aw_pend_q;  // the AWVALID in view has opened
-  reg  [     BEA_OUT_CNT_W-1:0] tap_out_cnt_q;  // bursts opened and not answered
+  reg                           tap_out_q;  // a burst opened and not answered
   reg                           tap_trk_q;  // a tracked burst waits for its B
   reg                           tap_wopen_q;  // it takes W beats (before WLAST and B)
   reg                           tap_use_q;  // it is in a slot: its beats are summed
@@ -73,14 +72,17 @@ module bea_axitap (
   reg                           tap_close_q;
   reg                           tap_close_bad_q;
   reg                           tap_close_ok_q;
+  reg  [          BEA_CH_W-1:0] tap_close_chan_q;  // the channel at the close's edge
 
   // ---------------------------------------------------------------- decode
   wire                          tap_w_hs;
-  wire                          tap_out_zero;
   wire                          tap_open;
-  wire                          tap_trk_open;
   wire                          tap_answer;
   wire                          tap_stray;
+  wire                          tap_overlap;
+  wire                          tap_trk_open;
+  wire                          tap_trk_ovl;
+  wire                          tap_abandon;
   wire [           BEA_NCH-1:0] tap_hit;
   wire                          tap_dec_in_slot;
   reg  [          BEA_CH_W-1:0] tap_dec_chan;
@@ -92,19 +94,27 @@ module bea_axitap (
   wire                          tap_take;
   wire [        TAP_BEAT_W-1:0] tap_beat_num;
   wire                          tap_beat_bad;
-  wire                          tap_close_now;
+  wire                          tap_ovl_beat;
+  wire                          tap_b_close;
   wire                          tap_bad_now;
 
   assign tap_b_hs = tap_bvalid && tap_bready;
   assign tap_w_hs = tap_wvalid && tap_wready;
-  assign tap_out_zero = (tap_out_cnt_q == TAP_OUT_ZERO);
 
-  // A burst opens in the first cycle of its AWVALID; it is tracked when none is outstanding
-  // before this cycle. A B answers the oldest outstanding burst; with none it is stray.
+  // A burst opens in the first cycle of its AWVALID and stays outstanding until a B answers it;
+  // "outstanding" is taken before the cycle, so a B with none outstanding is stray. The engine
+  // keeps at most one burst outstanding, so an open while one is outstanding (an overlap) means
+  // that burst's B will never come (its drain was cut): the overlap abandons it and is tracked
+  // in its place, so a lost B costs one spectrum, not every later one. Only an overlap opening
+  // in the cycle of the outstanding burst's B is not tracked: that B closes the old burst.
   assign tap_open = tap_awvalid && !tap_aw_pend_q;
-  assign tap_trk_open = tap_open && tap_out_zero;
-  assign tap_answer = tap_b_hs && !tap_out_zero;
-  assign tap_stray = tap_b_hs && tap_out_zero;
+  assign tap_answer = tap_b_hs && tap_out_q;
+  assign tap_stray = tap_b_hs && !tap_out_q;
+  assign tap_overlap = tap_open && tap_out_q;
+  assign tap_trk_open = tap_open && !tap_answer;
+  assign tap_trk_ovl = tap_trk_open && tap_out_q;
+  // An abandoned tracked burst closes with ok = 0: its partial sums are cleared, no result.
+  assign tap_abandon = tap_trk_ovl && tap_trk_q;
 
   // Slot to channel: the lowest channel below TAP_CHANS whose slot holds the address.
   genvar ch;
@@ -158,8 +168,12 @@ module bea_axitap (
   assign tap_beat_bad = tap_take && ((tap_wstrb != BEA_AXI_STRB_ALL)
       || (tap_wlast != (tap_beat_num == TAP_BEAT_LAST)));
 
+  // A tracked overlap that takes a beat in its opening cycle is bad: that beat's token can ride
+  // with the abandoned burst's close (the engine's AWVALID leads its first beat).
+  assign tap_ovl_beat = tap_trk_ovl && tap_take;
+
   // The tracked burst's B: bad unless OKAY and ID 0, and unless WLAST was taken before it.
-  assign tap_close_now = tap_answer && tap_trk_q;
+  assign tap_b_close = tap_answer && tap_trk_q;
   assign tap_bad_now = tap_bad_q || tap_beat_bad || tap_wopen_q
       || (tap_bresp != BEA_AXI_RESP_OKAY) || (tap_bid != BEA_AXI_ID);
 
@@ -167,15 +181,14 @@ module bea_axitap (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tap_aw_pend_q <= 1'b0;
-      tap_out_cnt_q <= TAP_OUT_ZERO;
+      tap_out_q     <= 1'b0;
     end else begin
       tap_aw_pend_q <= tap_awvalid && !tap_awready;
-      if (tap_open && !tap_answer) begin
-        if (tap_out_cnt_q != TAP_OUT_MAX) begin
-          tap_out_cnt_q <= tap_out_cnt_q + 1'b1;
-        end
-      end else if (!tap_open && tap_answer) begin
-        tap_out_cnt_q <= tap_out_cnt_q - 1'b1;
+      // an open in the cycle of an answer leaves the new burst outstanding
+      if (tap_open) begin
+        tap_out_q <= 1'b1;
+      end else if (tap_answer) begin
+        tap_out_q <= 1'b0;
       end
     end
   end
@@ -194,16 +207,16 @@ module bea_axitap (
         tap_trk_q  <= 1'b1;
         tap_use_q  <= tap_dec_in_slot;
         tap_chan_q <= tap_dec_chan;
-      end else if (tap_close_now) begin
+      end else if (tap_b_close) begin
         tap_trk_q <= 1'b0;
       end
       if (tap_trk_open) begin
         tap_wopen_q <= !(tap_take && tap_wlast);
-      end else if (tap_close_now || (tap_take && tap_wlast)) begin
+      end else if (tap_b_close || (tap_take && tap_wlast)) begin
         tap_wopen_q <= 1'b0;
       end
       if (tap_trk_open) begin
-        tap_bad_q <= tap_dec_bad || tap_beat_bad;
+        tap_bad_q <= tap_dec_bad || tap_beat_bad || tap_ovl_beat;
       end else if (tap_beat_bad) begin
         tap_bad_q <= 1'b1;
       end
@@ -221,30 +234,34 @@ module bea_axitap (
   // ---------------------------------------------------------------- first stage: handshake edge
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tap_beat_val_q  <= 1'b0;
-      tap_beat_idx_q  <= {BEA_PAIR_W{1'b0}};
-      tap_beat_data_q <= {BEA_AXI_DW{1'b0}};
-      tap_close_q     <= 1'b0;
-      tap_close_bad_q <= 1'b0;
-      tap_close_ok_q  <= 1'b0;
-      tap_outside_q   <= 1'b0;
-      tap_overlap_q   <= 1'b0;
-      tap_stray_q     <= 1'b0;
+      tap_beat_val_q   <= 1'b0;
+      tap_beat_idx_q   <= {BEA_PAIR_W{1'b0}};
+      tap_beat_data_q  <= {BEA_AXI_DW{1'b0}};
+      tap_close_q      <= 1'b0;
+      tap_close_bad_q  <= 1'b0;
+      tap_close_ok_q   <= 1'b0;
+      tap_close_chan_q <= {BEA_CH_W{1'b0}};
+      tap_outside_q    <= 1'b0;
+      tap_overlap_q    <= 1'b0;
+      tap_stray_q      <= 1'b0;
     end else begin
-      tap_beat_val_q  <= tap_take && tap_cur_use && (tap_beat_num != TAP_BEAT_FULL);
-      tap_beat_idx_q  <= tap_beat_num[BEA_PAIR_W-1:0];
-      tap_beat_data_q <= tap_wdata;
-      tap_close_q     <= tap_close_now && tap_use_q;
-      tap_close_bad_q <= tap_bad_now;
-      tap_close_ok_q  <= tap_ok_span;
-      tap_outside_q   <= tap_trk_open && !tap_dec_in_slot && regs_tap_en;
-      tap_overlap_q   <= tap_open && !tap_out_zero && regs_tap_en;
-      tap_stray_q     <= tap_stray && regs_tap_en;
+      tap_beat_val_q   <= tap_take && tap_cur_use && (tap_beat_num != TAP_BEAT_FULL);
+      tap_beat_idx_q   <= tap_beat_num[BEA_PAIR_W-1:0];
+      tap_beat_data_q  <= tap_wdata;
+      tap_close_q      <= (tap_b_close || tap_abandon) && tap_use_q;
+      // an abandoned burst had no B: only the rules of its opening and beats apply
+      tap_close_bad_q  <= tap_abandon ? tap_bad_q : tap_bad_now;
+      tap_close_ok_q   <= tap_ok_span && !tap_abandon;
+      tap_close_chan_q <= tap_chan_q;
+      tap_outside_q    <= tap_trk_open && !tap_dec_in_slot && regs_tap_en;
+      tap_overlap_q    <= tap_overlap && regs_tap_en;
+      tap_stray_q      <= tap_stray && regs_tap_en;
     end
   end
 
   // ---------------------------------------------------------------- tokens: one edge later, with
-  // the channel registered at the opening edge
+  // the channel registered at the opening edge; a close takes the channel held at its own edge,
+  // since an abandoning open replaces tap_chan_q at that edge
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tap_tok_valid_q <= 1'b0;
@@ -261,7 +278,7 @@ module bea_axitap (
       tap_tok_idx_q   <= tap_beat_idx_q;
       tap_tok_x0_q    <= tap_beat_data_q[BEA_BIN_W-1:0];
       tap_tok_x1_q    <= tap_beat_data_q[BEA_AXI_DW-1:BEA_BIN_W];
-      tap_tok_chan_q  <= tap_chan_q;
+      tap_tok_chan_q  <= tap_close_q ? tap_close_chan_q : tap_chan_q;
       tap_tok_bad_q   <= tap_close_bad_q;
       tap_tok_ok_q    <= tap_close_ok_q;
     end

@@ -41,7 +41,6 @@ localparam [1:0] BEA_AXI_BURST_INCR = 2'd1;
 localparam [3:0] BEA_AXI_ID = 4'd0;
 localparam [1:0] BEA_AXI_RESP_OKAY = 2'd0;
 localparam [3:0] BEA_AXI_STRB_ALL = 4'hF;
-localparam integer BEA_OUT_CNT_W = 2;  // bursts outstanding, saturating at 3
 localparam integer BEA_CHANS_W = 4;  // TAP_CHANS 1..8
 
 // ---------------------------------------------------------------- sources
