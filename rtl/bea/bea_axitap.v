@@ -94,7 +94,6 @@ module bea_axitap (
   wire                          tap_take;
   wire [        TAP_BEAT_W-1:0] tap_beat_num;
   wire                          tap_beat_bad;
-  wire                          tap_ovl_beat;
   wire                          tap_b_close;
   wire                          tap_bad_now;
 
@@ -105,8 +104,9 @@ module bea_axitap (
   // "outstanding" is taken before the cycle, so a B with none outstanding is stray. The engine
   // keeps at most one burst outstanding, so an open while one is outstanding (an overlap) means
   // that burst's B will never come (its drain was cut): the overlap abandons it and is tracked
-  // in its place, so a lost B costs one spectrum, not every later one. Only an overlap opening
-  // in the cycle of the outstanding burst's B is not tracked: that B closes the old burst.
+  // in its place, so a lost B costs that burst and the overlap, not every later one. Only an
+  // overlap opening in the cycle of the outstanding burst's B is not tracked: that B closes the
+  // old burst.
   assign tap_open = tap_awvalid && !tap_aw_pend_q;
   assign tap_answer = tap_b_hs && tap_out_q;
   assign tap_stray = tap_b_hs && !tap_out_q;
@@ -168,10 +168,6 @@ module bea_axitap (
   assign tap_beat_bad = tap_take && ((tap_wstrb != BEA_AXI_STRB_ALL)
       || (tap_wlast != (tap_beat_num == TAP_BEAT_LAST)));
 
-  // A tracked overlap that takes a beat in its opening cycle is bad: that beat's token can ride
-  // with the abandoned burst's close (the engine's AWVALID leads its first beat).
-  assign tap_ovl_beat = tap_trk_ovl && tap_take;
-
   // The tracked burst's B: bad unless OKAY and ID 0, and unless WLAST was taken before it.
   assign tap_b_close = tap_answer && tap_trk_q;
   assign tap_bad_now = tap_bad_q || tap_beat_bad || tap_wopen_q
@@ -215,8 +211,10 @@ module bea_axitap (
       end else if (tap_b_close || (tap_take && tap_wlast)) begin
         tap_wopen_q <= 1'b0;
       end
+      // A tracked overlap is bad: the W beats that follow may be the abandoned burst's (a master
+      // that issues a second AW before its B sends W beats in AW order), not its own.
       if (tap_trk_open) begin
-        tap_bad_q <= tap_dec_bad || tap_beat_bad || tap_ovl_beat;
+        tap_bad_q <= tap_dec_bad || tap_beat_bad || tap_trk_ovl;
       end else if (tap_beat_bad) begin
         tap_bad_q <= 1'b1;
       end
