@@ -49,9 +49,11 @@ bound checkers           ``bea_apb_chk`` (one wait state: PREADY 1 only in the s
                          ``bea_in_ready`` exactly the cycle after a tap B), ``bea_tap_chk``
                          (every taken beat a token the cycle after, close, bad and ok flags,
                          event flags against ``bea_tap_ref``, the specification's tap
-                         bookkeeping; AW/W/B payloads held), ``bea_core_chk`` (never two frame
-                         results in one cycle, their fields 0 unless valid, as the OR merge
-                         needs). Verilator only.
+                         bookkeeping; a B with no open since the last B stray, an overlap with
+                         no B in its cycle closing the tracked burst it abandons with ok 0 at
+                         o + 1, every open with no answering B tracked; AW/W/B payloads held),
+                         ``bea_core_chk`` (never two frame results in one cycle, their fields
+                         0 unless valid, as the OR merge needs). Verilator only.
 reset                    Power-on from random state (``--x-assign unique --x-initial
                          unique``, ``+verilator+rand+reset+2``); reset asserted between edges
                          in operation, outputs 0 in reset.
@@ -167,6 +169,8 @@ cover point                 situation
 ``c_seq_err``               a stream protocol error
 ``c_outside``               a burst outside every slot
 ``c_overlap``               a burst opening while one is outstanding
+``c_abandon``               an overlap with no B in its cycle closing the burst it abandons
+                            (ok 0)
 ``c_stray``                 a B with no burst outstanding
 ``c_maxclr``                a MAXCLR write
 ==========================  ==============================================================
@@ -184,7 +188,11 @@ proof          property                                                         
 ``bea_tap``    every W beat a tracked burst takes becomes a pair token with its  ``bea_tap_chk``
                beat number, bins and channel (the tap never loses a beat);       (``formal_sva_axitap``,
                every close with the burst's bad and ok flags; outside, overlap   also bound in every top
-               and stray flags; for any bus input and settings                   and system run)
+               and stray flags; at most one burst outstanding (a B with no open  and system run)
+               since the last B is stray); an overlap with no B in its cycle
+               closes the tracked burst it abandons with ok 0 at o + 1 on that
+               burst's channel; every open with no answering B is tracked (the
+               tap cannot lock up); for any bus input and settings
 ``bea_level``  the level table for every band and level: set at or over          ``bea_level_formal_sva``
                16 x SET after N_SET good spectra, clear under 16 x CLR after     (``formal_sva_level``)
                N_CLR, bad spectra neither count nor break a run, BEN 0 and EN 0

@@ -1,9 +1,12 @@
 # bea_axitap against the specification's tap bookkeeping (formal/bea_tap_props.sv): the tap
-# never loses a beat; closes, bad and ok flags and event flags as specified; any bus input,
-# any settings. Full proof by k-induction with the wrapper's lemmas, proved with it.
+# never loses a beat; closes, bad and ok flags and event flags as specified; at most one burst
+# outstanding, an abandoned burst closed with ok = 0, every open with no answering B tracked;
+# any bus input, any settings. Full proof by k-induction with the wrapper's lemmas, proved with
+# it. Depth 7: the base case reaches a second B after an answer and an abandon's close from
+# reset, so a fault there is a counterexample, not only a failed induction step.
 [options]
 mode prove
-depth 4
+depth 7
 
 [engines]
 smtbmc yices

@@ -1,8 +1,10 @@
 // AXI tap checker (band-energy alarm specification, sections 4.4 and 10.3), bound in
 // bea_axitap: every W beat a tracked burst takes becomes a pair token the cycle after with its
 // beat number, bins and channel (the tap never loses a beat), every close, bad and ok flag and
-// event flag as the specification's bookkeeping (bea_tap_ref) says; and the bus rules the tap
-// relies on: AW, W and B payloads hold while VALID waits for READY.
+// event flag as the specification's bookkeeping (bea_tap_ref) says; at most one burst
+// outstanding, an overlap with no B in its cycle closing the tracked burst it abandons with
+// ok = 0, every open with no answering B tracked (the tap cannot lock up); and the bus rules the
+// tap relies on: AW, W and B payloads hold while VALID waits for READY.
 module bea_tap_chk (
     input logic        clk,
     input logic        rst_n,
@@ -39,7 +41,9 @@ module bea_tap_chk (
     input logic        tap_tok_ok_q,
     input logic        tap_outside_q,
     input logic        tap_overlap_q,
-    input logic        tap_stray_q
+    input logic        tap_stray_q,
+    // the tap's tracking flop (bound by name): a tracked burst waits for its B
+    input logic        tap_trk_q
 );
   logic        ref_tok_valid_q;
   logic        ref_tok_close_q;
@@ -53,12 +57,22 @@ module bea_tap_chk (
   logic        ref_overlap_q;
   logic        ref_stray_q;
   logic        ref_take;
-  logic [ 1:0] ref_out_cnt_q;
+  logic        ref_tok_abandon_q;
+  logic        ref_out_q;
+  logic        opened_q;  // a burst opened since the last B handshake (or reset)
   logic        bus_rules;  // the bus payload rules (off for a bench that breaks them)
 
   initial bus_rules = 1'b1;
 
   bea_tap_ref u_ref (.*);
+
+  // One flag: a B answers every burst opened before its cycle, so a second B with no open
+  // since the first is stray.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) opened_q <= 1'b0;
+    else if (u_ref.open) opened_q <= 1'b1;
+    else if (u_ref.b_hs) opened_q <= 1'b0;
+  end
 
   a_tok_valid :
   assert property (@(posedge clk) disable iff (!rst_n) tap_tok_valid_q == ref_tok_valid_q)
@@ -114,6 +128,24 @@ module bea_tap_chk (
         ref_stray_q
     );
 
+  a_one_out :
+  assert property (@(posedge clk) disable iff (!rst_n) u_ref.b_hs && !opened_q && regs_tap_en
+      |=> tap_stray_q)
+  else $error("bea_tap_chk: a B with no burst opened since the last B is not stray");
+
+  a_abandon :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_ref.open && ref_out_q && !u_ref.b_hs && u_ref.trk_q && u_ref.use_q |-> ##2
+      tap_tok_close_q && !tap_tok_ok_q && tap_tok_chan_q == $past(
+      u_ref.chan_q, 2
+  ))
+  else $error("bea_tap_chk: an overlap abandoned a tracked burst without its close with ok 0");
+
+  a_no_lockup :
+  assert property (@(posedge clk) disable iff (!rst_n) u_ref.open && !(u_ref.b_hs && ref_out_q)
+      |=> tap_trk_q)
+  else $error("bea_tap_chk: a burst opened with no answering B is not tracked");
+
   a_b_hs :
   assert property (@(posedge clk) tap_b_hs == (tap_bvalid && tap_bready))
   else $error("bea_tap_chk: tap_b_hs is not the B handshake");
@@ -141,4 +173,8 @@ module bea_tap_chk (
 
   c_b2b_beats :
   cover property (@(posedge clk) disable iff (!rst_n) ref_take ##1 ref_take);
+  c_abandon :
+  cover property (@(posedge clk) disable iff (!rst_n) u_ref.ab_close);
+  c_overlap_in_b :
+  cover property (@(posedge clk) disable iff (!rst_n) u_ref.overlap && u_ref.b_hs);
 endmodule

@@ -11,6 +11,8 @@ module bea_top_cover (
     input logic       tap_bvalid,
     input logic       tap_bready,
     input logic       tap_tok_valid_q,
+    input logic       tap_tok_close_q,
+    input logic       tap_tok_ok_q,
     input logic       in_tok_valid_q,
     input logic       en_in_res_valid_q,
     input logic       en_tap_res_valid_q,
@@ -64,6 +66,14 @@ module bea_top_cover (
   cover property (@(posedge clk) disable iff (!rst_n) tap_outside_q);
   c_overlap :
   cover property (@(posedge clk) disable iff (!rst_n) tap_overlap_q);
+  // an overlap with no B in its cycle abandons the tracked burst: its close (ok = 0) one edge
+  // after the overlap flag, with no B two edges back to have caused it
+  c_abandon :
+  cover property (@(posedge clk) disable iff (!rst_n) $past(
+      tap_overlap_q
+  ) && tap_tok_close_q && !tap_tok_ok_q && !$past(
+      tap_bvalid && tap_bready, 2
+  ));
   c_stray :
   cover property (@(posedge clk) disable iff (!rst_n) tap_stray_q);
   c_maxclr :
@@ -80,6 +90,8 @@ bind bea_top bea_top_cover u_top_cover (
     .tap_bvalid        (tap_bvalid),
     .tap_bready        (tap_bready),
     .tap_tok_valid_q   (tap_tok_valid_q),
+    .tap_tok_close_q   (tap_tok_close_q),
+    .tap_tok_ok_q      (tap_tok_ok_q),
     .in_tok_valid_q    (in_tok_valid_q),
     .en_in_res_valid_q (en_in_res_valid_q),
     .en_tap_res_valid_q(en_tap_res_valid_q),
