@@ -38,7 +38,9 @@ component                role
                          ``TAP_BASE + c * TAP_STRIDE``, one outstanding, W one or more cycles
                          after AWVALID; random AW/W/B ready, W gaps, B latency, error responses;
                          bad AW fields, WSTRB and WLAST faults, B before WLAST, overlapping AW,
-                         stray B.
+                         stray B; bursts cut as by a reset of the engine and its memory (AW and
+                         0..16 W beats, or AWVALID dropped before AWREADY, then no beat and no
+                         B; the tap checker's AW hold rule is off around such a drop).
 ``bea_tb_axmon``         Records what the tap sees: burst opens, W beats, B handshakes.
 ``bea_tb_apb``           APB4 master, idle or back-to-back transfers, random PPROT, access phase
                          held until PREADY (the slave has one wait state); records every
@@ -86,6 +88,13 @@ tap_b2b        twelve rounds of back-to-back 16-beat bursts of all eight channel
                burst decided with exact energies
 tap_bad        every bad-burst rule of section 4.4, not at the slot start, outside, overlap,
                stray B, SRC and TAP_EN dropping bursts, TAP_CNT clear
+tap_cut        a drain cut by a reset of the engine and its memory, the alarm running on: a
+               burst with five W beats and no B, then sixteen bursts of all channels across
+               TAP_EN, SRC and EN toggles, each decided 10 edges after its B (the first is an
+               overlap that abandons the cut burst: TAP_CNT.OVERLAP 1, STATUS.OVERLAP); then
+               cuts after 0..16 beats and before the AW handshake among good bursts, random
+               bus timing, W beats with an overlap's AW (bad), TAP_EN off over a cut, reads
+               (lat_tap_n, decisions, overlap, abandoned: tracked bursts ended by an overlap)
 stream_bad     index errors, no last, early last, last at position 0 and 34, channel change
                inside a spectrum, bad flag, EN and SRC dropping spectra; also under Icarus
 apb            outside the map, misaligned, read-only, locked, out-of-range writes, strobes,
@@ -222,18 +231,22 @@ frame results), in Verilator 5.052 and Icarus 13:
   and B at once, 1,536 W beats, 16 on consecutive cycles in every burst (two bins per cycle),
   88 beats per 100 cycles over the run (16 beats per AW, 16 W, B), every burst decided with
   exact energies: no beat lost.
-* ``make coverage-bea``: line 57/58 (98.3 %), branch 156/158 (98.7 %) of ``rtl/bea/*.v``, no
-  exclusion; the three points missed are CNT.BAD counting at the edge of its clearing write,
-  CNT.BAD saturation and the tap's outstanding count at 3. Cover points 18/18.
+* ``make coverage-bea``, on the tap before its single outstanding-burst flag: line 57/58
+  (98.3 %), branch 156/158 (98.7 %) of ``rtl/bea/*.v``, no exclusion; the three points missed
+  were CNT.BAD counting at the edge of its clearing write, CNT.BAD saturation and the
+  saturation of the outstanding-burst count the flag replaced. Cover points 18/18. Not rerun
+  on the present tap.
 * Proofs: ``formal-bea_tap``, ``formal-bea_level``, ``formal-bea_regs`` PASS (k-induction);
   their twins ``unit-bea_formal_sva_axitap``, ``_level``, ``_regs`` pass on seeds 1 and 2 (and
   were seen to fire on planted faults in a scratch copy).
 * Mutants: BC01..BC05, BD01..BD03, BD05 killed by their targets' own checks (unit benches,
   the tap checker, the scoreboard's TEST FAILED), BD04 proved equivalent.
 
-Not run or not shown: TAP_CNT, CNT.BAD saturation and CNT.FRAMES wrap (65,536 events); a
-fourth outstanding burst (count saturation); EN changing between a spectrum's end and its
-decision (only "EN low wins at the same edge" is specified); a protocol error of a dropped
+Not run or not shown: TAP_CNT, CNT.BAD saturation and CNT.FRAMES wrap (65,536 events); an
+overlap opening in the cycle of a B at the top level (the model tests make one; the top
+driver never raises an AW in the cycle of a B while a burst is outstanding); EN changing
+between a spectrum's end and its decision (only "EN low wins at the same edge" is
+specified); a protocol error of a dropped
 stream spectrum at the top level (the model sets STATUS.SEQ for it, as specified, but no
 directed test makes one); the structural claim that no input reaches an output
 combinationally. A MAXCLR pending while EN is 0 is run in the bea_avg unit tests only.

@@ -13,7 +13,10 @@ record by model/bea/bea_check.py. Operations:
   FX ch bad len order bins   stream frame with its own index list (bad input)
   FC ch alt pos bad bins  stream spectrum whose bins from position pos on carry channel alt
   T kind addr len size burst id beats wlast_at strb_at b_after resp bid data
-                          tap item: 0 burst, 1 overlapping AW, 2 stray B (data 128 hex)
+                          tap item: 0 burst, 1 overlapping AW, 2 stray B, 3 cut burst: AW,
+                          `beats` W beats, then no beat and no B ever; with b_after > 0 (and
+                          beats 0) AWVALID held b_after cycles without AWREADY, then dropped
+                          (data 128 hex)
   P 0|1                   pause the source between frames
   S n                     wait until the source and driver are idle, then n cycles
   C n                     wait n cycles          RST n         reset for n cycles
@@ -116,6 +119,12 @@ class Ops:
         self.add("T %d %08x %d %d %d %d %d %d %d %d %d %d %s" % (
             kind, addr, length, size, burst, ident, beats, wlast_at, strb_at, b_after, resp,
             bid, beats_hex(values)))
+
+    def cut(self, addr, values, beats, aw_cycles=0):
+        """A burst cut as by a reset of the engine and its memory (the alarm not reset): its
+        AW, `beats` W beats (WLAST on beat 15), then nothing; aw_cycles > 0: AWVALID dropped
+        after that many cycles without AWREADY, no beat."""
+        self.burst(addr, values, kind=3, beats=beats, b_after=aw_cycles)
 
     def slot(self, chan):
         return (self.tap_base + chan * self.tap_stride) & 0xFFFFFFFF
@@ -399,6 +408,88 @@ def recipe_tap_bad(ops):
     ops.read(d.A_STATUS)
 
 
+def recipe_tap_cut(ops):
+    """A drain cut by a reset of the engine and its memory while the alarm runs on: a burst
+    that took five W beats and never gets its B (section 4.4: the next AW abandons it and is
+    tracked); every later spectrum decided, across TAP_EN, SRC and EN toggles. Then cuts at
+    random beat counts 0..16, before the AW handshake and after WLAST, among good bursts, with
+    random bus timing and reads of ENERGY, AVG, MAX, TAP_CNT and STATUS."""
+    base_setup(ops)
+    ops.tap_base, ops.tap_stride = 0x00050000, 0x40
+    ops.write(d.A_TAP_BASE, ops.tap_base)
+    ops.write(d.A_TAP_STRIDE, ops.tap_stride)
+    ops.write(d.A_TAP_CHANS, 8)
+    for chan in range(8):
+        ops.random_band_setup(chan)
+        ops.watch_channel(chan)
+    ops.set_ctrl(0x1FFFF)
+    ops.knob("bg_pct", 20)
+    x = ops.random_bins
+    # a good burst, decided 10 edges after its B
+    ops.burst(ops.slot(0), x())
+    ops.sync()
+    # cut after five beats: no further beat, no B
+    ops.cut(ops.slot(1), x(), 5)
+    ops.sync(40)
+    # sixteen good bursts; the first is the overlap that abandons the cut one
+    for n in range(8):
+        ops.burst(ops.slot(n), x())
+    ops.sync()
+    for value in (0x0FFFF, 0x1FFFF, 0x100FF, 0x1FFFF, 0x1FF00, 0x1FFFF):
+        ops.set_ctrl(value)
+    for n in range(8):
+        ops.burst(ops.slot(n), x())
+    ops.sync()
+    ops.read(d.A_TAP_CNT)
+    ops.read(d.A_STATUS)
+    for chan in range(8):
+        for r in (d.R_ENERGY, d.R_AVG, d.R_MAX):
+            ops.read(d.band_addr(chan, 0, r))
+            ops.read(d.A_HI)
+        ops.read(d.A_CNT + 4 * chan)
+    # random part: cuts among good bursts, every cut kind in each round
+    rng = ops.rng
+    for rnd in range(6):
+        for knob, lo, hi in (("ax_awready", 30, 100), ("ax_wready", 40, 100),
+                             ("ax_bready", 40, 100), ("ax_b_lat", 0, 8), ("ax_w_lag", 1, 4),
+                             ("ax_w_gap_pct", 0, 30), ("ax_aw_gap", 0, 5), ("bg_pct", 5, 30),
+                             ("apb_idle", 0, 3)):
+            ops.knob(knob, int(rng.integers(lo, hi + 1)))
+        ops.knob("ax_w_early", int(rnd in (2, 5)))
+        if rnd == 3:  # TAP_EN off: the bookkeeping runs on, nothing is counted or decided
+            ops.set_ctrl(0x0FFFF)
+            ops.cut(ops.slot(2), x(), int(rng.integers(0, 17)))
+            ops.burst(ops.slot(3), x())
+            ops.sync()
+            ops.set_ctrl(0x1FFFF)
+        cuts = [0, 16, -1] + [int(v) for v in rng.integers(0, 17, 3)]
+        items = ["good"] * 10 + cuts
+        order = [items[int(i)] for i in rng.permutation(len(items))]
+        for item in order:
+            chan = int(rng.integers(0, 8))
+            if item == "good":
+                ops.burst(ops.slot(chan), x())
+            elif item == -1:
+                ops.cut(ops.slot(chan), x(), 0, aw_cycles=int(rng.integers(1, 6)))
+            else:
+                ops.cut(ops.slot(chan), x(), item)
+            if rng.random() < 0.4:
+                c = int(rng.integers(0, 8))
+                ops.read(d.band_addr(c, int(rng.integers(0, 8)),
+                                     int(rng.choice([d.R_ENERGY, d.R_AVG, d.R_MAX]))))
+            if rng.random() < 0.3:
+                ops.read(int(rng.choice([d.A_TAP_CNT, d.A_STATUS])))
+        # the last item may be a cut: a good burst closes the round's bookkeeping
+        ops.burst(ops.slot(int(rng.integers(0, 8))), x())
+        ops.sync()
+        ops.read(d.A_TAP_CNT)
+        ops.read(d.A_STATUS)
+        if rnd % 2:
+            ops.write(d.A_TAP_CNT, 0)
+            ops.write(d.A_STATUS, 0xFFFFFFFF)
+    ops.sync()
+
+
 def recipe_stream_bad(ops):
     """Stream framing rules (4.2): index errors, no last, early last, channel change, bad
     flag, cut spectra; EN and SRC dropping spectra (4.1)."""
@@ -628,6 +719,7 @@ RECIPES = {
     "full_scale": recipe_full_scale,
     "tap_b2b": recipe_tap_b2b,
     "tap_bad": recipe_tap_bad,
+    "tap_cut": recipe_tap_cut,
     "stream_bad": recipe_stream_bad,
     "apb": recipe_apb,
     "reset_mid": recipe_reset_mid,

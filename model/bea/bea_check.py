@@ -263,14 +263,16 @@ def main(argv):
             errors.append("unparsed target %s" % spec)
     keys = ("decisions", "good", "bad", "dropped", "lat_in_n", "lat_tap_n", "warn_rises",
             "alarm_rises", "thr_at", "thr_below", "seq_err", "outside", "overlap", "stray",
-            "maxclr_taken", "reads", "writes", "slverr", "resets", "tap_beats", "w_run", "w_per_100",
-            "bins",
-            "bad_in", "bad_tap", "irq_rises")
+            "abandoned", "maxclr_taken", "reads", "writes", "slverr", "resets", "tap_beats",
+            "w_run", "w_per_100", "bins", "bad_in", "bad_tap", "irq_rises")
     text = " ".join("%s=%d" % (k, figs[k]) for k in keys)
     if args.engine:
         text += " engine_spectra=%d" % figs["engine_spectra"]
     if errors:
-        for line in errors[:MAX_REPORT * 2]:
+        # the test's figure targets are always shown, after the first mismatches
+        shown = errors[:MAX_REPORT * 2] + [
+            e for e in errors[MAX_REPORT * 2:] if e.startswith(("figure ", "unparsed target"))]
+        for line in shown:
             print("bea_check %s: %s" % (args.test, line))
         print("bea_check %s: %s" % (args.test, text))
         print("TEST FAILED: %s" % args.test)

@@ -55,7 +55,7 @@ class Block:
         self.fig = {k: 0 for k in (
             "good", "bad", "dropped", "seq_err", "outside", "overlap", "stray", "in_spectra",
             "tap_spectra", "warn_rises", "alarm_rises", "maxclr_taken", "thr_at", "thr_below",
-            "resets", "reads", "writes", "slverr", "irq_rises", "bad_tap", "bad_in")}
+            "resets", "reads", "writes", "slverr", "irq_rises", "bad_tap", "bad_in", "abandoned")}
         self.thr = [[[None] * 4 for _ in range(d.NBANDS)] for _ in range(d.NCH)]
         self.energy = [[0] * d.NBANDS for _ in range(d.NCH)]
         self.avg = [[0] * d.NBANDS for _ in range(d.NCH)]
@@ -65,6 +65,7 @@ class Block:
         self.warn = self.alarm = self.irq = 0
         self.ready = 0
         self.ctrl_hist = [(-(1 << 40), 0)]  # (edge, CTRL after that edge)
+        self.tap_cyc = {}  # edge -> the tap's events of that cycle, judged at "tapcycle"
         self._reset_regs()
 
     # -------------------------------------------------------------- reset
@@ -85,9 +86,8 @@ class Block:
         self.levels = [[[Level(), Level()] for _ in range(d.NBANDS)] for _ in range(d.NCH)]
         self.pos = 0
         self.in_spec = None
-        self.out_cnt = 0
+        self.out_flag = False  # a burst opened and not yet answered
         self.tracked = None
-        self.cnt_snap = (None, 0)
 
     def reset(self, edge):
         """rst_n asserted after edge: every control flop clears, in-flight work is lost."""
@@ -271,52 +271,98 @@ class Block:
             self._close(spec, h + d.UPD_LAT_IN, h + d.DEC_LAT_IN)
 
     # -------------------------------------------------------------- (B) tap, section 4.4
-    def _cnt_before(self, edge):
-        """Bursts outstanding before this edge's tap events (an open and a B of one cycle
-        both see the count of the cycle before)."""
-        if self.cnt_snap[0] != edge:
-            self.cnt_snap = (edge, self.out_cnt)
-        return self.cnt_snap[1]
+    def _tap_event(self, edge, key, payload):
+        """The tap's events of one cycle are judged together: whether an opening burst is
+        tracked depends on a B in the same cycle, and a W beat of that cycle goes to the burst
+        tracked after the open (or, with a B, to the burst the B answers)."""
+        cyc = self.tap_cyc.get(edge)
+        if cyc is None:
+            cyc = self.tap_cyc[edge] = {}
+            # pushed while the record's events of this edge are queued: runs after them
+            self.push(edge, PH_INPUT, "tapcycle")
+        if key in cyc:
+            raise ModelError("two tap %s events at edge %d" % (key, edge))
+        cyc[key] = payload
 
     def _ev_open(self, o, payload):
-        addr, length, size, burst, ident = payload
-        tap_en = (self.ctrl >> 16) & 1
-        before = self._cnt_before(o)
-        if self.out_cnt == 3:
-            raise ModelError("a fourth burst outstanding (the count saturates at 3)")
-        if before == 0:
-            chan = None
-            for c in range(self.tap_chans):
-                start = (self.tap_base + c * self.tap_stride) & 0xFFFFFFFF
-                if (addr >> 6) == (start >> 6):
-                    chan = c
-                    break
-            if chan is None:
-                self.tracked = {"outside": True}
-                if tap_en:
-                    self.fig["outside"] += 1
-                    self.push(o + 1, PH_PIPE, "status", d.ST_OUTSIDE)
-                    self.push(o + 1, PH_PIPE, "tapcnt", (0, 0xFFFF))
-            else:
-                spec = Spectrum("tap", chan, o)
-                spec.bad = (length != 15 or size != 2 or burst != 1 or ident != 0
-                            or (addr & 0x3F) != 0)
-                self.tracked = {"outside": False, "spec": spec, "beat": 0, "taking": True,
-                                "wlast": None, "nolast15": False}
-        elif tap_en:
-            self.fig["overlap"] += 1
-            self.push(o + 1, PH_PIPE, "status", d.ST_OVERLAP)
-            self.push(o + 1, PH_PIPE, "tapcnt", (1, 0xFF))
-        self.out_cnt += 1
+        self._tap_event(o, "open", payload)
 
     def _ev_beat(self, w, payload):
+        self._tap_event(w, "beat", payload)
+
+    def _ev_bresp(self, b, payload):
+        self._tap_event(b, "bresp", payload)
+
+    def _ev_tapcycle(self, e, _):
+        cyc = self.tap_cyc.pop(e)
+        tap_en = (self.ctrl >> 16) & 1
+        before = self.out_flag  # outstanding is taken before the cycle
+        opened = cyc.get("open")
+        bresp = cyc.get("bresp")
+        answers = bresp is not None and before
+        overlap = opened is not None and before
+        if overlap and tap_en:
+            self.fig["overlap"] += 1
+            self.push(e + 1, PH_PIPE, "status", d.ST_OVERLAP)
+            self.push(e + 1, PH_PIPE, "tapcnt", (1, 0xFF))
+        if opened is not None and not answers:
+            if overlap:
+                self._abandon()
+            self._track(e, opened, tap_en)
+        if "beat" in cyc:
+            self._take_beat(e, cyc["beat"], overlap and not answers)
+        if bresp is not None:
+            self.push(e, PH_PIPE, "ready", 0)
+            self.push(e + 1, PH_PIPE, "ready", 1)
+            if answers:
+                self._answer(e, bresp)
+            elif tap_en:
+                self.fig["stray"] += 1
+                self.push(e + 1, PH_PIPE, "status", d.ST_STRAY)
+                self.push(e + 1, PH_PIPE, "tapcnt", (2, 0xFF))
+        if opened is not None:
+            self.out_flag = True
+        elif answers:
+            self.out_flag = False
+
+    def _abandon(self):
+        """An overlap without a B in its cycle: the outstanding burst will get no B; a tracked
+        one ends without a spectrum (no result, no decision, nothing counted)."""
+        tr = self.tracked
+        self.tracked = None
+        if tr is not None and not tr["outside"]:
+            self.fig["abandoned"] += 1
+
+    def _track(self, o, payload, tap_en):
+        addr, length, size, burst, ident = payload
+        chan = None
+        for c in range(self.tap_chans):
+            start = (self.tap_base + c * self.tap_stride) & 0xFFFFFFFF
+            if (addr >> 6) == (start >> 6):
+                chan = c
+                break
+        if chan is None:
+            self.tracked = {"outside": True}
+            if tap_en:
+                self.fig["outside"] += 1
+                self.push(o + 1, PH_PIPE, "status", d.ST_OUTSIDE)
+                self.push(o + 1, PH_PIPE, "tapcnt", (0, 0xFFFF))
+            return
+        spec = Spectrum("tap", chan, o)
+        spec.bad = (length != 15 or size != 2 or burst != 1 or ident != 0
+                    or (addr & 0x3F) != 0)
+        self.tracked = {"outside": False, "spec": spec, "beat": 0, "taking": True,
+                        "wlast": None, "nolast15": False}
+
+    def _take_beat(self, w, payload, overlap_open):
         data, strb, wlast = payload
         tr = self.tracked
         if tr is None or tr["outside"] or not tr["taking"]:
             return
         spec = tr["spec"]
         n = tr["beat"]
-        if strb != 0xF or (wlast and n != 15):
+        # a W beat in the opening cycle of a tracked overlap makes it bad
+        if strb != 0xF or (wlast and n != 15) or overlap_open:
             spec.bad = True
         if n == 15 and not wlast:
             tr["nolast15"] = True
@@ -328,22 +374,12 @@ class Block:
             tr["taking"] = False
             tr["wlast"] = w
 
-    def _ev_bresp(self, b, payload):
+    def _answer(self, b, payload):
+        """A B that answers the outstanding burst: a tracked one closes (section 7: X = b)."""
         resp, ident = payload
-        self.push(b, PH_PIPE, "ready", 0)
-        self.push(b + 1, PH_PIPE, "ready", 1)
-        if self._cnt_before(b) == 0:
-            if (self.ctrl >> 16) & 1:
-                self.fig["stray"] += 1
-                self.push(b + 1, PH_PIPE, "status", d.ST_STRAY)
-                self.push(b + 1, PH_PIPE, "tapcnt", (2, 0xFF))
-            return
-        self.out_cnt -= 1
         tr = self.tracked
-        if tr is None:
-            return
         self.tracked = None
-        if tr["outside"]:
+        if tr is None or tr["outside"]:
             return
         spec = tr["spec"]
         # B before WLAST (a WLAST beat in the B's own cycle counts but the burst is bad)

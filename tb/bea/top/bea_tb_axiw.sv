@@ -3,7 +3,9 @@
 // engine (engine specification, AXI4 master rules): 16-beat INCR bursts, one burst outstanding,
 // W after AWVALID; slave side: random ready, B latency and error responses. Bad-input items:
 // other AW fields, beat counts, WLAST and WSTRB faults, B before WLAST, a second AW while one
-// burst is outstanding (overlap, AW only) and a B with no burst (stray).
+// burst is outstanding (overlap, AW only), a B with no burst (stray), and a burst cut as by a
+// reset of the engine and its memory: some W beats, or an AWVALID dropped before AWREADY, and
+// then nothing, no further beat and no B.
 `timescale 1ns / 1ps
 module bea_tb_axiw #(
     parameter integer MAX_BURSTS = 2048
@@ -30,6 +32,7 @@ module bea_tb_axiw #(
   localparam integer K_BURST = 0;
   localparam integer K_OVERLAP = 1;  // AW only, raised while the previous burst is outstanding
   localparam integer K_STRAY = 2;  // B only
+  localparam integer K_CUT = 3;  // AW, the first `beats` W beats, no B (b_after: see push)
 
   // ------------------------------------------------------------ items queued by the test
   integer q_kind[0:MAX_BURSTS-1];
@@ -57,6 +60,7 @@ module bea_tb_axiw #(
 
   // ------------------------------------------------------------ figures
   integer bursts_done;
+  integer cuts_done;
   integer beats;
 
   // ------------------------------------------------------------ state
@@ -70,6 +74,11 @@ module bea_tb_axiw #(
   logic b_sched;
   logic ov_on;  // the overlap AW of item cur + 1 is raised or done
   logic ov_b;  // its B is due after the current one
+  integer aw_cut_left;  // cut item: cycles of AWVALID left before it drops without AWREADY
+  // AWVALID dropped before AWREADY breaks the AW hold rule, as a master's reset does: the tap
+  // checker's bus rules are off from the raise until two cycles after the drop
+  logic aw_rule_off;
+  integer aw_rule_left;
 
   // xorshift32: the same sequence in every simulator, so that records compare
   logic [31:0] rng_q;
@@ -90,7 +99,9 @@ module bea_tb_axiw #(
   endfunction
 
   // Queues one item: kind, address, AW fields, beats, WLAST beat, short-strobe beat, beats
-  // before B, B response and BID, data.
+  // before B, B response and BID, data. A cut item sends `nbeats` beats after its AW handshake
+  // and stops; with b_after > 0 it holds AWVALID b_after cycles without AWREADY instead, drops
+  // it and sends nothing (nbeats must be 0).
   task automatic push(input integer kind, input logic [31:0] addr, input logic [7:0] len,
                       input logic [2:0] size, input logic [1:0] burst, input logic [3:0] id,
                       input integer nbeats, input integer wlast_at, input integer strb_at,
@@ -101,6 +112,8 @@ module bea_tb_axiw #(
     q_addr[q_count] = addr;
     q_attr[q_count] = {id[2:0], burst, size, len};
     if (id[3]) $fatal(1, "bea_tb_axiw: AWID over 7 not supported by the queue");
+    if (kind == K_CUT && b_after > 0 && nbeats != 0)
+      $fatal(1, "bea_tb_axiw: a burst cut before its AW handshake sends no beat");
     q_beats[q_count] = nbeats;
     q_wlast[q_count] = wlast_at;
     q_strb_at[q_count] = strb_at;
@@ -146,8 +159,12 @@ module bea_tb_axiw #(
     q_count = 0;
     q_next = 0;
     bursts_done = 0;
+    cuts_done = 0;
     beats = 0;
     active = 1'b0;
+    aw_cut_left = 0;
+    aw_rule_left = 0;
+    aw_rule_off = 1'b0;
     set_fast();
   end
 
@@ -171,6 +188,8 @@ module bea_tb_axiw #(
     logic aw_hs;
     logic w_hs;
     logic b_hs;
+    logic awready_draw;
+    logic early;
     if (!rst_n) begin
       awaddr  <= 32'd0;
       awlen   <= 8'd0;
@@ -190,12 +209,15 @@ module bea_tb_axiw #(
       bready  <= 1'b0;
       // an item cut by reset is dropped (with its overlap partner)
       if (active) q_next = cur + (ov_on ? 2 : 1);
-      active   = 1'b0;
-      aw_done  = 1'b0;
-      b_sched  = 1'b0;
-      ov_on    = 1'b0;
-      ov_b     = 1'b0;
-      gap_left = 0;
+      active       = 1'b0;
+      aw_done      = 1'b0;
+      b_sched      = 1'b0;
+      ov_on        = 1'b0;
+      ov_b         = 1'b0;
+      gap_left     = 0;
+      aw_cut_left  = 0;
+      aw_rule_left = 0;
+      aw_rule_off  = 1'b0;
     end else begin
       aw_hs = awvalid && awready;
       w_hs  = wvalid && wready;
@@ -228,6 +250,21 @@ module bea_tb_axiw #(
           gap_left = rand_range(0, aw_gap_max);
         end
       end
+      // a cut item ends after its last beat, or when its AWVALID drops: no B follows, and the
+      // next AW comes one or more cycles later
+      if (active && q_kind[cur] == K_CUT) begin
+        if (aw_cut_left > 0) begin
+          aw_cut_left = aw_cut_left - 1;
+          if (aw_cut_left == 0) awvalid <= 1'b0;
+        end
+        if (aw_cut_left == 0 && (aw_done || q_b_after[cur] > 0) && beat >= q_beats[cur] &&
+            !(wvalid && !w_hs)) begin
+          active = 1'b0;
+          cuts_done = cuts_done + 1;
+          q_next = cur + 1;
+          gap_left = 1 + rand_range(0, aw_gap_max);
+        end
+      end
       // master: the next item after the previous B (one outstanding)
       if (!active && q_next < q_count) begin
         if (gap_left > 0) begin
@@ -247,21 +284,27 @@ module bea_tb_axiw #(
             b_left = rand_range(0, b_lat_max);
           end else begin
             raise_aw(cur);
+            if (q_kind[cur] == K_CUT && q_b_after[cur] > 0) begin
+              aw_cut_left  = q_b_after[cur];
+              aw_rule_left = q_b_after[cur] + 3;
+            end
             // the first W beat one or more cycles after AWVALID (w_early: possibly with it)
             lag_left = rand_range(0, w_lag_max - 1);
             gap_left = 0;
-            if (w_early && lag_left == 0 && rand_pct(50)) present_beat();
+            early = w_early && lag_left == 0 && rand_pct(50);
+            if (early && (q_kind[cur] != K_CUT || q_beats[cur] > 0)) present_beat();
           end
         end
-      end else if (active && q_kind[cur] == K_BURST) begin
+      end else if (active && (q_kind[cur] == K_BURST || q_kind[cur] == K_CUT)) begin
         // overlap: a second AW once the first is through, before its B
-        if (aw_done && !aw_hs && !ov_on && cur + 1 < q_count && q_kind[cur+1] == K_OVERLAP &&
-            !b_hs) begin
+        if (q_kind[cur] == K_BURST && aw_done && !aw_hs && !ov_on && cur + 1 < q_count &&
+            q_kind[cur+1] == K_OVERLAP && !b_hs) begin
           ov_on = 1'b1;
           raise_aw(cur + 1);
         end
         // master: next W beat; the payload holds until WREADY
-        if (beat < q_b_after[cur] && beat < q_beats[cur] && (!wvalid || w_hs) && !ov_b) begin
+        if ((q_kind[cur] == K_CUT || beat < q_b_after[cur]) && beat < q_beats[cur] &&
+            (!wvalid || w_hs) && !ov_b) begin
           if (lag_left > 0) lag_left = lag_left - 1;
           else if (gap_left > 0) gap_left = gap_left - 1;
           else present_beat();
@@ -283,9 +326,12 @@ module bea_tb_axiw #(
           bid    <= ov_b ? 4'd0 : q_bid[cur];
         end
       end
-      awready <= rand_pct(awready_pct);
+      awready_draw = rand_pct(awready_pct);
+      awready <= awready_draw && aw_cut_left == 0;
       wready  <= rand_pct(wready_pct);
       bready  <= rand_pct(bready_pct);
+      if (aw_rule_left > 0) aw_rule_left = aw_rule_left - 1;
+      aw_rule_off = aw_rule_left > 0;
     end
   end
 endmodule

@@ -141,6 +141,12 @@ module tb_bea_top;
       .bready (tap_bready)
   );
 
+`ifdef BEA_TB_SVA
+  // A cut item may drop AWVALID before AWREADY, as the engine's reset does: the tap checker's
+  // bus rules are off around that drop.
+  always @* tb_bea_top.u_dut.u_axitap.u_tap_chk.bus_rules = !u_axi.aw_rule_off;
+`endif
+
   bea_tb_axmon u_axmon (
       .clk     (clk),
       .rst_n   (rst_n),
@@ -438,9 +444,10 @@ module tb_bea_top;
     $fdisplay(rec_fd, "E %0d", tb_cycle);
     $fclose(rec_fd);
     rec_fd = 0;
-    $display("tb_bea_top: %0d bins, %0d stream spectra, %0d bursts, %0d W beats (longest run %0d)",
-             u_src.bins_sent, u_src.frames_sent, u_axi.bursts_done, u_axmon.w_beats,
-             u_axmon.w_run_max);
+    $display("tb_bea_top: %0d bins, %0d stream spectra, %0d bursts, %0d cut bursts, %0d W beats",
+             u_src.bins_sent, u_src.frames_sent, u_axi.bursts_done, u_axi.cuts_done,
+             u_axmon.w_beats);
+    $display("tb_bea_top: longest run of W beats %0d", u_axmon.w_run_max);
     $display("tb_bea_top: %0d APB reads, %0d writes, %0d PSLVERR, %0d decisions", u_apb.reads,
              u_apb.writes, u_apb.slverrs, decisions);
     $display("SIM DONE checks=%0d", checks + u_apb.checks);
