@@ -411,9 +411,10 @@ def recipe_tap_bad(ops):
 def recipe_tap_cut(ops):
     """A drain cut by a reset of the engine and its memory while the alarm runs on: a burst
     that took five W beats and never gets its B (section 4.4: the next AW abandons it and is
-    tracked); every later spectrum decided, across TAP_EN, SRC and EN toggles. Then cuts at
-    random beat counts 0..16, before the AW handshake and after WLAST, among good bursts, with
-    random bus timing and reads of ENERGY, AVG, MAX, TAP_CNT and STATUS."""
+    tracked as a bad burst); every later spectrum decided, across TAP_EN, SRC and EN toggles.
+    Then cuts at random beat counts 0..16, before the AW handshake and after WLAST, among good
+    bursts, with random bus timing (W beats with the AW in two rounds) and reads of ENERGY,
+    AVG, MAX, TAP_CNT and STATUS."""
     base_setup(ops)
     ops.tap_base, ops.tap_stride = 0x00050000, 0x40
     ops.write(d.A_TAP_BASE, ops.tap_base)
@@ -431,7 +432,7 @@ def recipe_tap_cut(ops):
     # cut after five beats: no further beat, no B
     ops.cut(ops.slot(1), x(), 5)
     ops.sync(40)
-    # sixteen good bursts; the first is the overlap that abandons the cut one
+    # sixteen bursts; the first is the overlap that abandons the cut one (decided bad)
     for n in range(8):
         ops.burst(ops.slot(n), x())
     ops.sync()

@@ -308,9 +308,9 @@ class Block:
         if opened is not None and not answers:
             if overlap:
                 self._abandon()
-            self._track(e, opened, tap_en)
+            self._track(e, opened, tap_en, overlap)
         if "beat" in cyc:
-            self._take_beat(e, cyc["beat"], overlap and not answers)
+            self._take_beat(e, cyc["beat"])
         if bresp is not None:
             self.push(e, PH_PIPE, "ready", 0)
             self.push(e + 1, PH_PIPE, "ready", 1)
@@ -333,7 +333,8 @@ class Block:
         if tr is not None and not tr["outside"]:
             self.fig["abandoned"] += 1
 
-    def _track(self, o, payload, tap_en):
+    def _track(self, o, payload, tap_en, overlap):
+        """A tracked burst; a tracked overlap is bad (its W beats may be the older burst's)."""
         addr, length, size, burst, ident = payload
         chan = None
         for c in range(self.tap_chans):
@@ -350,19 +351,18 @@ class Block:
             return
         spec = Spectrum("tap", chan, o)
         spec.bad = (length != 15 or size != 2 or burst != 1 or ident != 0
-                    or (addr & 0x3F) != 0)
+                    or (addr & 0x3F) != 0 or overlap)
         self.tracked = {"outside": False, "spec": spec, "beat": 0, "taking": True,
                         "wlast": None, "nolast15": False}
 
-    def _take_beat(self, w, payload, overlap_open):
+    def _take_beat(self, w, payload):
         data, strb, wlast = payload
         tr = self.tracked
         if tr is None or tr["outside"] or not tr["taking"]:
             return
         spec = tr["spec"]
         n = tr["beat"]
-        # a W beat in the opening cycle of a tracked overlap makes it bad
-        if strb != 0xF or (wlast and n != 15) or overlap_open:
+        if strb != 0xF or (wlast and n != 15):
             spec.bad = True
         if n == 15 and not wlast:
             tr["nolast15"] = True

@@ -1,8 +1,9 @@
 """Tests of the model's tap bookkeeping (band-energy alarm specification, section 4.4): one
-outstanding-burst flag, overlaps that abandon a burst whose B never came, overlaps in the cycle
-of a B, W beats in an overlap's opening cycle, stray B, outside slots, TAP_EN and reset."""
+outstanding-burst flag, overlaps that abandon a burst whose B never came and are tracked as bad
+bursts, overlaps in the cycle of a B, stray B, outside slots, TAP_EN and reset."""
 
 import numpy as np
+import pytest
 
 import bea_defs as d
 import bea_model as m
@@ -84,33 +85,41 @@ def energy(x):
 # ------------------------------------------------------------------ the cut drain
 def test_cut_burst_abandoned_by_next_aw_every_later_spectrum_decided():
     """A burst cut after five W beats, never answered: the next AW is an overlap that abandons
-    it and is tracked in its place; every later burst is decided 10 edges after its B."""
+    it and is tracked in its place as a bad burst; every burst is decided 10 edges after its
+    B, and every later one is good (the cut costs its own spectrum and the next one's)."""
     ev = []
     t = setup(ev)
-    b0 = burst(ev, t, slot(0))
+    x0 = bins()
+    b0 = burst(ev, t, slot(0), x0)
     cut = burst(ev, b0 + 10, slot(1), beats=5, b=False)
     o = cut + 30
     want = [(b0 + d.DEC_LAT_TAP, 0, 0)]
     xs = {}
-    for n in list(range(8)) * 2:
+    for i, n in enumerate(list(range(8)) * 2):
         x = bins()
         b = burst(ev, o, slot(n), x)
-        want.append((b + d.DEC_LAT_TAP, n, 0))
-        xs[n] = (b, x)
+        want.append((b + d.DEC_LAT_TAP, n, int(i == 0)))
+        xs.setdefault(n, []).append((b, x))
         o = b + 3
+    b_first = xs[0][0][0]
+    read(ev, b_first + 20, d.band_addr(0, 0, d.R_ENERGY))  # before the second burst of ch 0
     read(ev, o + 20, d.A_TAP_CNT)
     read(ev, o + 24, d.A_STATUS)
-    for chan in (1, 7):
+    for chan in (0, 1, 7):
         read(ev, o + 28 + 4 * chan, d.band_addr(chan, 0, d.R_ENERGY))
+    read(ev, o + 64, d.A_CNT)
     blk = run(ev)
     assert sorted(blk.decisions) == want
     assert blk.fig["overlap"] == 1 and blk.fig["abandoned"] == 1
-    assert blk.fig["stray"] == 0 and blk.fig["good"] == 17
+    assert blk.fig["stray"] == 0 and blk.fig["good"] == 16 and blk.fig["bad"] == 1
     assert read_at(blk, o + 20) == 1 << 16  # TAP_CNT.OVERLAP
-    assert read_at(blk, o + 24) == 1 << d.ST_OVERLAP
+    assert read_at(blk, o + 24) == (1 << d.ST_OVERLAP) | (1 << d.ST_BAD)  # BAD of channel 0
+    assert read_at(blk, o + 64) == 2 | (1 << 16)  # CNT of channel 0: two good, one bad
+    # the bad overlap updated nothing: channel 0 still shows the first burst's energy
+    assert read_at(blk, b_first + 20) == energy(x0)
     # the last burst of each channel: the cut burst's five beats left nothing in the sums
-    for chan in (1, 7):
-        assert read_at(blk, o + 28 + 4 * chan) == energy(xs[chan][1])
+    for chan in (0, 1, 7):
+        assert read_at(blk, o + 28 + 4 * chan) == energy(xs[chan][-1][1])
 
 
 def test_first_burst_after_the_cut_is_the_overlap_and_counts_once():
@@ -122,24 +131,26 @@ def test_first_burst_after_the_cut_is_the_overlap_and_counts_once():
     b2 = burst(ev, b1 + 4, slot(3))
     read(ev, b2 + 20, d.A_TAP_CNT)
     blk = run(ev)
-    assert sorted(blk.decisions) == [(b1 + 10, 2, 0), (b2 + 10, 3, 0)]
+    assert sorted(blk.decisions) == [(b1 + 10, 2, 1), (b2 + 10, 3, 0)]
     assert read_at(blk, b1 + 3) == read_at(blk, b2 + 20) == 1 << 16
 
 
 def test_successive_cuts_no_saturation():
     """Cuts at 0, 16 (after WLAST) and 7 beats, an AW-only cut (no beat), one after another:
-    each later AW abandons the one before; no count saturates, the good burst is decided."""
+    each later AW abandons the one before; no count saturates; the burst after the last cut
+    is a bad overlap, the one after it good."""
     ev = []
     t = setup(ev)
     o = t
     for beats in (0, 16, 7, 0, 3):
         o = burst(ev, o, slot(beats % 8), beats=beats, b=False) + 4
     b = burst(ev, o, slot(5))
-    read(ev, b + 20, d.A_TAP_CNT)
+    b2 = burst(ev, b + 2, slot(6))
+    read(ev, b2 + 20, d.A_TAP_CNT)
     blk = run(ev)
-    assert blk.decisions == [(b + 10, 5, 0)]
+    assert blk.decisions == [(b + 10, 5, 1), (b2 + 10, 6, 0)]
     assert blk.fig["overlap"] == 5 and blk.fig["abandoned"] == 5
-    assert read_at(blk, b + 20) == 5 << 16
+    assert read_at(blk, b2 + 20) == 5 << 16
 
 
 def test_cut_after_wlast_abandoned_without_a_result():
@@ -147,14 +158,15 @@ def test_cut_after_wlast_abandoned_without_a_result():
     t = setup(ev)
     x_cut = [30000] * 32
     cut = burst(ev, t, slot(4), x_cut, beats=16, b=False)
+    b_ovl = burst(ev, cut + 2, slot(4))
     x = bins()
-    b = burst(ev, cut + 2, slot(4), x)
+    b = burst(ev, b_ovl + 2, slot(4), x)
     read(ev, b + 20, d.band_addr(4, 0, d.R_ENERGY))
     read(ev, b + 24, d.A_CNT + 16)
     blk = run(ev)
-    assert blk.decisions == [(b + 10, 4, 0)]
+    assert blk.decisions == [(b_ovl + 10, 4, 1), (b + 10, 4, 0)]
     assert read_at(blk, b + 20) == energy(x)
-    assert read_at(blk, b + 24) == 1  # CNT.FRAMES of channel 4: one spectrum
+    assert read_at(blk, b + 24) == 1 | (1 << 16)  # CNT of channel 4: one good, one bad
 
 
 # ------------------------------------------------------------------ overlap in a B's cycle
@@ -192,12 +204,13 @@ def test_untracked_overlap_left_without_b_is_abandoned_by_the_next_aw():
     b_a = burst(ev, t, slot(0))
     last_c = burst(ev, b_a, slot(2), beats=4, b=False)  # in A's B cycle, then cut
     b_d = burst(ev, last_c + 5, slot(3))
-    read(ev, b_d + 20, d.A_TAP_CNT)
+    b_e = burst(ev, b_d + 2, slot(4))
+    read(ev, b_e + 20, d.A_TAP_CNT)
     blk = run(ev)
-    assert sorted(blk.decisions) == [(b_a + 10, 0, 0), (b_d + 10, 3, 0)]
-    # C was never tracked: nothing abandoned; D is an overlap (C outstanding) and tracked
+    assert sorted(blk.decisions) == [(b_a + 10, 0, 0), (b_d + 10, 3, 1), (b_e + 10, 4, 0)]
+    # C was never tracked: nothing abandoned; D is an overlap (C outstanding), tracked, bad
     assert blk.fig["overlap"] == 2 and blk.fig["abandoned"] == 0
-    assert read_at(blk, b_d + 20) == 2 << 16
+    assert read_at(blk, b_e + 20) == 2 << 16
 
 
 def test_stray_b_in_the_opening_cycle_of_a_burst():
@@ -214,24 +227,18 @@ def test_stray_b_in_the_opening_cycle_of_a_burst():
     assert read_at(blk, b + 20) == 1 << 24
 
 
-# ------------------------------------------------------------------ W beat in the opening cycle
-def test_w_beat_in_the_opening_cycle_of_a_tracked_overlap_is_bad():
+# ------------------------------------------------------------------ a tracked overlap is bad
+@pytest.mark.parametrize("lag", [0, 1, 4])
+def test_tracked_overlap_is_bad_whenever_its_first_beat_comes(lag):
+    """lag 0: the first W beat in the overlap's opening cycle; later beats as the engine's."""
     ev = []
     t = setup(ev)
     cut = burst(ev, t, slot(1), beats=5, b=False)
-    b = burst(ev, cut + 3, slot(2), lag=0)  # first W beat with the AW's first cycle
+    b = burst(ev, cut + 3, slot(2), lag=lag)
+    b2 = burst(ev, b + 2, slot(2), lag=lag)
     blk = run(ev)
-    assert blk.decisions == [(b + 10, 2, 1)]
+    assert blk.decisions == [(b + 10, 2, 1), (b2 + 10, 2, 0)]
     assert blk.fig["bad_tap"] == 1 and blk.fig["abandoned"] == 1
-
-
-def test_w_beat_one_cycle_after_the_overlap_opens_is_good():
-    ev = []
-    t = setup(ev)
-    cut = burst(ev, t, slot(1), beats=5, b=False)
-    b = burst(ev, cut + 3, slot(2), lag=1)
-    blk = run(ev)
-    assert blk.decisions == [(b + 10, 2, 0)]
 
 
 def test_w_beat_in_the_opening_cycle_without_overlap_is_taken():
@@ -261,7 +268,8 @@ def test_second_aw_before_b_loses_the_older_burst():
     ev.append((t + 20, m.PH_INPUT, "bresp", (0, 0)))
     ev.append((t + 22, m.PH_INPUT, "bresp", (0, 0)))
     blk = run(ev)
-    # the newer burst took 12 beats with WLAST on its beat 11: bad, on the newer slot's channel
+    # the newer burst is a tracked overlap: bad, on the newer slot's channel, and the B left
+    # over is stray
     assert blk.decisions == [(t + 30, 1, 1)]
     assert blk.fig["overlap"] == 1 and blk.fig["abandoned"] == 1 and blk.fig["stray"] == 1
 
@@ -307,10 +315,11 @@ def test_abandoned_burst_of_a_dropped_channel_and_src_change():
         write(ev, a, d.A_CTRL, value)
         a += 3
     b = burst(ev, a + 3, slot(5))
-    read(ev, b + 20, d.A_TAP_CNT)
+    b2 = burst(ev, b + 3, slot(5))
+    read(ev, b2 + 20, d.A_TAP_CNT)
     blk = run(ev)
-    assert blk.decisions == [(b + 10, 5, 0)]
-    assert blk.fig["overlap"] == 1 and read_at(blk, b + 20) == 1 << 16
+    assert blk.decisions == [(b + 10, 5, 1), (b2 + 10, 5, 0)]
+    assert blk.fig["overlap"] == 1 and read_at(blk, b2 + 20) == 1 << 16
 
 
 def test_reset_clears_the_outstanding_flag():
