@@ -37,8 +37,8 @@ component                role
                          memory slave (the tap is passive): 16-beat INCR bursts at
                          ``TAP_BASE + c * TAP_STRIDE``, one outstanding, W one or more cycles
                          after AWVALID; random AW/W/B ready, W gaps, B latency, error responses;
-                         bad AW fields, WSTRB and WLAST faults, B before WLAST, overlapping AW,
-                         stray B; bursts cut as by a reset of the engine and its memory (AW and
+                         bad AW fields, WSTRB and WLAST faults, B before WLAST, overlapping AW
+                         (before the B or in the cycle of the B handshake), stray B; bursts cut as by a reset of the engine and its memory (AW and
                          0..16 W beats, or AWVALID dropped before AWREADY, then no beat and no
                          B; the tap checker's AW hold rule is off around such a drop).
 ``bea_tb_axmon``         Records what the tap sees: burst opens, W beats, B handshakes.
@@ -93,9 +93,10 @@ tap_cut        a drain cut by a reset of the engine and its memory, the alarm ru
                TAP_EN, SRC and EN toggles, each decided 10 edges after its B (the first is an
                overlap that abandons the cut burst and is decided bad: TAP_CNT.OVERLAP 1,
                STATUS.OVERLAP; the other fifteen good); then cuts after 0..16 beats and
-               before the AW handshake among good bursts, random bus timing, W beats with the
-               AW, TAP_EN off over a cut, reads (lat_tap_n, decisions, overlap, abandoned:
-               tracked bursts ended by an overlap)
+               before the AW handshake among good bursts, AWs opening in the cycle of a B
+               (overlaps not tracked), random bus timing, W beats with the AW, TAP_EN off
+               over a cut, reads (lat_tap_n, decisions, overlap, abandoned: tracked bursts
+               ended by an overlap)
 stream_bad     index errors, no last, early last, last at position 0 and 34, channel change
                inside a spectrum, bad flag, EN and SRC dropping spectra; also under Icarus
 apb            outside the map, misaligned, read-only, locked, out-of-range writes, strobes,
@@ -243,11 +244,9 @@ frame results), in Verilator 5.052 and Icarus 13:
 * Mutants: BC01..BC05, BD01..BD03, BD05 killed by their targets' own checks (unit benches,
   the tap checker, the scoreboard's TEST FAILED), BD04 proved equivalent.
 
-Not run or not shown: TAP_CNT, CNT.BAD saturation and CNT.FRAMES wrap (65,536 events); an
-overlap opening in the cycle of a B at the top level (the model tests make one; the top
-driver never raises an AW in the cycle of a B while a burst is outstanding); EN changing
-between a spectrum's end and its decision (only "EN low wins at the same edge" is
-specified); a protocol error of a dropped
-stream spectrum at the top level (the model sets STATUS.SEQ for it, as specified, but no
-directed test makes one); the structural claim that no input reaches an output
-combinationally. A MAXCLR pending while EN is 0 is run in the bea_avg unit tests only.
+Not run or not shown: TAP_CNT, CNT.BAD saturation and CNT.FRAMES wrap (65,536 events); EN
+changing between a spectrum's end and its decision (only "EN low wins at the same edge" is
+specified); a protocol error of a dropped stream spectrum at the top level (the model sets
+STATUS.SEQ for it, as specified, but no directed test makes one); the structural claim that
+no input reaches an output combinationally. A MAXCLR pending while EN is 0 is run in the
+bea_avg unit tests only.

@@ -15,8 +15,9 @@ record by model/bea/bea_check.py. Operations:
   T kind addr len size burst id beats wlast_at strb_at b_after resp bid data
                           tap item: 0 burst, 1 overlapping AW, 2 stray B, 3 cut burst: AW,
                           `beats` W beats, then no beat and no B ever; with b_after > 0 (and
-                          beats 0) AWVALID held b_after cycles without AWREADY, then dropped
-                          (data 128 hex)
+                          beats 0) AWVALID held b_after cycles without AWREADY, then dropped;
+                          4 AW opening in the cycle of the previous burst's B (after a kind 0
+                          item; AW only, its B follows) (data 128 hex)
   P 0|1                   pause the source between frames
   S n                     wait until the source and driver are idle, then n cycles
   C n                     wait n cycles          RST n         reset for n cycles
@@ -413,8 +414,8 @@ def recipe_tap_cut(ops):
     that took five W beats and never gets its B (section 4.4: the next AW abandons it and is
     tracked as a bad burst); every later spectrum decided, across TAP_EN, SRC and EN toggles.
     Then cuts at random beat counts 0..16, before the AW handshake and after WLAST, among good
-    bursts, with random bus timing (W beats with the AW in two rounds) and reads of ENERGY,
-    AVG, MAX, TAP_CNT and STATUS."""
+    bursts, with random bus timing (W beats with the AW in two rounds), AWs opening in the
+    cycle of a B (overlaps not tracked) and reads of ENERGY, AVG, MAX, TAP_CNT and STATUS."""
     base_setup(ops)
     ops.tap_base, ops.tap_stride = 0x00050000, 0x40
     ops.write(d.A_TAP_BASE, ops.tap_base)
@@ -464,12 +465,15 @@ def recipe_tap_cut(ops):
             ops.sync()
             ops.set_ctrl(0x1FFFF)
         cuts = [0, 16, -1] + [int(v) for v in rng.integers(0, 17, 3)]
-        items = ["good"] * 10 + cuts
+        items = ["good"] * 10 + ["at_b"] * 2 + cuts
         order = [items[int(i)] for i in rng.permutation(len(items))]
         for item in order:
             chan = int(rng.integers(0, 8))
             if item == "good":
                 ops.burst(ops.slot(chan), x())
+            elif item == "at_b":  # a burst, and an AW with its B: counted, not tracked
+                ops.burst(ops.slot(chan), x())
+                ops.burst(ops.slot(int(rng.integers(0, 8))), x(), kind=4)
             elif item == -1:
                 ops.cut(ops.slot(chan), x(), 0, aw_cycles=int(rng.integers(1, 6)))
             else:

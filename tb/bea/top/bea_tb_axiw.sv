@@ -3,9 +3,9 @@
 // engine (engine specification, AXI4 master rules): 16-beat INCR bursts, one burst outstanding,
 // W after AWVALID; slave side: random ready, B latency and error responses. Bad-input items:
 // other AW fields, beat counts, WLAST and WSTRB faults, B before WLAST, a second AW while one
-// burst is outstanding (overlap, AW only), a B with no burst (stray), and a burst cut as by a
-// reset of the engine and its memory: some W beats, or an AWVALID dropped before AWREADY, and
-// then nothing, no further beat and no B.
+// burst is outstanding (overlap, AW only, before the B or in the cycle of the B handshake), a B
+// with no burst (stray), and a burst cut as by a reset of the engine and its memory: some W
+// beats, or an AWVALID dropped before AWREADY, and then nothing, no further beat and no B.
 `timescale 1ns / 1ps
 module bea_tb_axiw #(
     parameter integer MAX_BURSTS = 2048
@@ -33,6 +33,7 @@ module bea_tb_axiw #(
   localparam integer K_OVERLAP = 1;  // AW only, raised while the previous burst is outstanding
   localparam integer K_STRAY = 2;  // B only
   localparam integer K_CUT = 3;  // AW, the first `beats` W beats, no B (b_after: see push)
+  localparam integer K_AT_B = 4;  // AW only, opening in the cycle of the previous burst's B
 
   // ------------------------------------------------------------ items queued by the test
   integer q_kind[0:MAX_BURSTS-1];
@@ -189,6 +190,8 @@ module bea_tb_axiw #(
     logic w_hs;
     logic b_hs;
     logic awready_draw;
+    logic bready_draw;
+    logic b_next;  // BVALID is high in the next cycle
     logic early;
     if (!rst_n) begin
       awaddr  <= 32'd0;
@@ -277,6 +280,7 @@ module bea_tb_axiw #(
           b_sched = 1'b0;
           ov_on   = 1'b0;
           ov_b    = 1'b0;
+          if (q_kind[cur] == K_AT_B) $fatal(1, "bea_tb_axiw: an at-B item must follow a burst");
           if (q_kind[cur] == K_STRAY) begin
             aw_done = 1'b1;
             beat = 0;
@@ -317,10 +321,12 @@ module bea_tb_axiw #(
         b_sched = 1'b1;
         b_left  = rand_range(0, b_lat_max);
       end
+      b_next = bvalid && !b_hs;
       if (b_sched && !bvalid && !b_hs) begin
         if (b_left > 0) begin
           b_left = b_left - 1;
         end else begin
+          b_next = 1'b1;
           bvalid <= 1'b1;
           bresp  <= ov_b ? 2'd0 : q_resp[cur];
           bid    <= ov_b ? 4'd0 : q_bid[cur];
@@ -329,7 +335,16 @@ module bea_tb_axiw #(
       awready_draw = rand_pct(awready_pct);
       awready <= awready_draw && aw_cut_left == 0;
       wready  <= rand_pct(wready_pct);
-      bready  <= rand_pct(bready_pct);
+      bready_draw = rand_pct(bready_pct);
+      bready <= bready_draw;
+      // an at-B item: its AW is raised when the current burst's B handshake is certain in the
+      // next cycle, so it opens (and, AWREADY high, is taken) in the cycle of that B
+      if (active && q_kind[cur] == K_BURST && !ov_on && !ov_b && cur + 1 < q_count &&
+          q_kind[cur+1] == K_AT_B && b_next && bready_draw) begin
+        ov_on = 1'b1;
+        raise_aw(cur + 1);
+        awready <= 1'b1;
+      end
       if (aw_rule_left > 0) aw_rule_left = aw_rule_left - 1;
       aw_rule_off = aw_rule_left > 0;
     end
