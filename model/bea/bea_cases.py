@@ -484,7 +484,7 @@ def recipe_tap_cut(ops):
                                      int(rng.choice([d.R_ENERGY, d.R_AVG, d.R_MAX]))))
             if rng.random() < 0.3:
                 ops.read(int(rng.choice([d.A_TAP_CNT, d.A_STATUS])))
-        # the last item may be a cut: a good burst closes the round's bookkeeping
+        # the last item may be a cut left outstanding: one more burst answered by its B
         ops.burst(ops.slot(int(rng.integers(0, 8))), x())
         ops.sync()
         ops.read(d.A_TAP_CNT)
