@@ -230,6 +230,12 @@ equivalent by ``tests/mutants/eqy/BD04.sh``.
 On the RTL of the revised specification (decoded storage selects, one APB wait state, OR-merged
 frame results), in Verilator 5.052 and Icarus 13:
 
+* On the tap with its single outstanding-burst flag: ``make bea-model-test`` (33 tests),
+  ``make bea-top-tests`` (14 top tests in Verilator and 2 in Icarus with identical records;
+  900 Verilator decisions, each 9 or 10 edges after its spectrum's end), the unit tests of
+  every unit on seeds 1 and 2 and both system tests pass. ``tap_cut`` fails on the tap that
+  counted outstanding bursts: the cut burst is decided, bad, at the next burst's B, and no
+  later burst is decided (lat_tap_n 1, decisions 2).
 * ``make bea-tests``: model suite (16 tests); unit tests of every unit on seeds 1 and 2, all
   passing (``bea_avg_clr`` failed on an earlier RTL, which dropped a MAXCLR written at U - 1
   when the spectrum at U took an earlier clear of the band; fixed in the RTL); 13 top tests in
