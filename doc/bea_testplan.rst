@@ -108,12 +108,17 @@ writes with SLVERR or DECERR: their spectra must be bad. The scoreboard checks e
 write against the engine model's spectrum of that frame, then the alarm against the model run
 on those spectra.
 
-=========  ========================================================================
-test       figures
-=========  ========================================================================
-sys_dct    32 frames, 32 tap decisions at X + 10, 3 bad, warnings and alarms rise
-sys_fir    the same with the FIR program
-=========  ========================================================================
+=============  ====================================================================
+test           figures
+=============  ====================================================================
+sys_dct        32 frames, 32 tap decisions at X + 10, 3 bad, warnings and alarms rise
+sys_fir        the same with the FIR program
+sys_eng_reset  the DCT program; after W beat 5 of drain 12 the engine, its memory,
+               sensor and interval monitor are reset (the alarm is not), the engine is
+               enabled again, reloads and runs 32 frames from frame 0: the cut drain is
+               never decided, every answered write is (B + 10, its channel, bad when
+               BRESP is not OKAY), 43 in all, 32 after the reset; one overlap
+=============  ====================================================================
 
 4. Unit tests (``tb/bea/unit/<unit>/``, seeds 1 and 2)
 ======================================================

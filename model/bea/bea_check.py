@@ -15,13 +15,21 @@ edges, "after e" is a flop's value from edge e on):
   O e warn alarm irq ready         outputs after e (hex pins), written when one changes
   X e                              rst_n asserted after e
   Y e                              reset over: the block runs from e on
-  EW b addr w0 .. w15              system test: an engine spectrum write, B at b (hex words)
+  EW b addr w0 .. w15              system test: an engine spectrum write, all beats in by b
+                                   (hex words)
+  XE e                             system test: the engine side (engine and its memory, not
+                                   the alarm) reset after e
+  YE e                             its reset over: the engine side runs from e on
   E e                              end of the run
 Every decision strobe, pin, bea_irq and bea_in_ready edge and every APB read and PSLVERR is
 compared with model/bea/bea_model.py. With --engine, every spectrum the engine wrote must be
 the engine model's (expect.hex of the case) in the engine's frame order, so that the alarm
-model runs on the engine model's spectra. Prints "TEST PASSED" with the figures, or the first
-mismatches and "TEST FAILED" and exits 1.
+model runs on the engine model's spectra; an engine-side reset starts the engine over at its
+frame 0. And, independently of the alarm model, every engine write that got its B (the k-th B
+of an engine run answers its k-th write, channel k mod channels) must be decided at B + 10 with
+its channel, bad exactly when BRESP or BID is not 0, and nothing else decided: a write cut by an
+engine-side reset is never decided, and every write after it is. Prints "TEST PASSED" with the
+figures, or the first mismatches and "TEST FAILED" and exits 1.
 """
 
 import argparse
@@ -43,6 +51,7 @@ class Record:
         self.outs = []  # (e, warn, alarm, irq, ready)
         self.resets = []  # (X, Y)
         self.engine_writes = []
+        self.eng_resets = []  # (XE, YE)
         self.end = None
         self.counts = {}
         pending_x = None
@@ -88,6 +97,10 @@ class Record:
                     elif tag == "EW":
                         self.engine_writes.append((int(f[1]), int(f[2], 16),
                                                    [int(w, 16) for w in f[3:19]]))
+                    elif tag == "XE":
+                        self.eng_resets.append([int(f[1]), None])
+                    elif tag == "YE":
+                        self.eng_resets[-1][1] = int(f[1])
                     elif tag == "E":
                         self.end = int(f[1])
                     else:
@@ -176,28 +189,95 @@ def latencies(rec, blk):
     return lat
 
 
-def check_engine(rec, case_dir, errors):
-    """System test: each engine write is the engine model's spectrum of its frame."""
+def engine_run(rec, edge):
+    """Engine run of a bus event at edge: 0 before the first engine-side reset, r after the
+    r-th reset's release."""
+    run = 0
+    for x, y in rec.eng_resets:
+        if edge > x:
+            run += 1
+    return run
+
+
+def engine_channels(case_dir):
     info = {}
     with open(os.path.join(case_dir, "case.txt")) as handle:
         for line in handle:
             key, value = line.split()
             info[key] = value
-    channels, frames = int(info["channels"]), int(info["frames"])
+    return int(info["channels"]), int(info["frames"])
+
+
+def check_engine(rec, case_dir, errors):
+    """System test: each engine write is the engine model's spectrum of its frame (each
+    engine run starts over at frame 0 of channel 0)."""
+    channels, frames = engine_channels(case_dir)
     with open(os.path.join(case_dir, "expect.hex")) as handle:
         words = [int(x, 16) for x in handle.read().split()]
     if len(words) != channels * frames * 16:
         errors.append("expect.hex has %d words" % len(words))
         return 0
-    for n, (b, addr, data) in enumerate(rec.engine_writes):
+    for x, y in rec.eng_resets:
+        if y is None or y <= x:
+            errors.append("engine-side reset after %s has no release" % x)
+    seen = {}
+    for b, addr, data in rec.engine_writes:
+        run = engine_run(rec, b)
+        n = seen.get(run, 0)
+        seen[run] = n + 1
         c, f = n % channels, (n // channels) % frames
         want = words[(c * frames + f) * 16:(c * frames + f + 1) * 16]
         if data != want:
-            errors.append("engine write %d (channel %d frame %d, B at %d) differs from the "
-                          "engine model" % (n, c, f, b))
+            errors.append("engine run %d write %d (channel %d frame %d, beats in by %d) differs "
+                          "from the engine model" % (run, n, c, f, b))
             if len(errors) > MAX_REPORT:
                 break
     return len(rec.engine_writes)
+
+
+def check_engine_decisions(rec, case_dir, errors):
+    """System test, independent of the alarm model: with every channel on the tap, the k-th B
+    of an engine run answers its k-th spectrum write (channel k mod channels), decided at
+    B + DEC_LAT_TAP, bad exactly when BRESP or BID is not 0; no other decision. Returns the
+    writes decided as specified, all and those after an engine-side reset."""
+    channels, _ = engine_channels(case_dir)
+    writes, answers = {}, {}
+    for b, _addr, _data in rec.engine_writes:
+        run = engine_run(rec, b)
+        writes[run] = writes.get(run, 0) + 1
+    want = {}
+    for edge, _phase, kind, payload in rec.events:
+        if kind != "bresp":
+            continue
+        run = engine_run(rec, edge)
+        k = answers.get(run, 0)
+        answers[run] = k + 1
+        resp, ident = payload
+        want[(edge + m.d.DEC_LAT_TAP, k % channels, int(resp != 0 or ident != 0))] = (run, k, edge)
+    for run in sorted(set(writes) | set(answers)):
+        if writes.get(run, 0) != answers.get(run, 0):
+            errors.append("engine run %d: %d spectrum writes, %d B handshakes"
+                          % (run, writes.get(run, 0), answers.get(run, 0)))
+    got = set(rec.dv)
+    done = done_after = 0
+    missed = 0
+    for key in sorted(want, key=lambda k: want[k][2]):
+        run, k, b = want[key]
+        if key in got:
+            done += 1
+            done_after += run >= 1
+        else:
+            missed += 1
+            if missed <= MAX_REPORT:
+                errors.append("engine run %d write %d (channel %d, B at %d%s) not decided at "
+                              "B + %d with bad %d" % (run, k, key[1], b, ", after the engine-side"
+                                                      " reset" if run else "", m.d.DEC_LAT_TAP,
+                                                      key[2]))
+    extra = sorted(got - set(want))
+    for e, c, bad in extra[:MAX_REPORT]:
+        errors.append("decision at %d (channel %d, bad %d) decides no answered engine write"
+                      % (e, c, bad))
+    return done, done_after
 
 
 def main(argv):
@@ -220,6 +300,9 @@ def main(argv):
     figs = dict(blk.fig)
     if args.engine:
         figs["engine_spectra"] = check_engine(rec, args.engine, errors)
+        figs["eng_decided"], figs["reset_decided"] = check_engine_decisions(rec, args.engine,
+                                                                            errors)
+        figs["eng_resets"] = len(rec.eng_resets)
     lat = latencies(rec, blk)
     figs["decisions"] = len(rec.dv)
     figs["lat_in_n"] = len(lat["in"])
@@ -268,7 +351,9 @@ def main(argv):
             "bad_in", "bad_tap", "irq_rises")
     text = " ".join("%s=%d" % (k, figs[k]) for k in keys)
     if args.engine:
-        text += " engine_spectra=%d" % figs["engine_spectra"]
+        text += " engine_spectra=%d eng_decided=%d eng_resets=%d reset_decided=%d" % (
+            figs["engine_spectra"], figs["eng_decided"], figs["eng_resets"],
+            figs["reset_decided"])
     if errors:
         for line in errors[:MAX_REPORT * 2]:
             print("bea_check %s: %s" % (args.test, line))

@@ -1,8 +1,8 @@
 // System test: the engine (usp_top, trimmed build) runs its DCT or FIR program over the engine's
 // AXI4 memory, sensor and tick models, and bea_top watches the engine's write channels through
-// its tap. The memory answers chosen spectrum writes with an error. The bench records the bus
-// handshakes the tap sees and every alarm output and register read; model/bea/bea_check.py
-// judges them against the bea model applied to the engine model's spectra (case expect.hex).
+// its tap; the engine side has its own reset, so that a test can reset it alone in operation.
+// The bench records the bus handshakes the tap sees and every alarm output and register read;
+// model/bea/bea_check.py judges them with the bea model and the engine model's spectra.
 `timescale 1ns / 1ps
 module tb_sys;
   `include "usp_defs.vh"
@@ -12,9 +12,11 @@ module tb_sys;
   localparam logic [31:0] IN_BASE = 32'h0001_0000;
   localparam logic [31:0] OUT_BASE = 32'h0002_0000;
 
-  // ------------------------------------------------------------ clock, reset, cycle count
+  // ------------------------------------------------------------ clock, resets, cycle count
+  // rst_n resets the alarm and its APB driver and bus recorder; eng_rst_n the engine side.
   logic clk;
   logic rst_n;
+  logic eng_rst_n;
   logic [31:0] tb_cycle;
 
   initial begin
@@ -101,7 +103,7 @@ module tb_sys;
   // ------------------------------------------------------------ the engine
   usp_top u_eng (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_n           (eng_rst_n),
       .enable          (enable),
       .frame_tick      (frame_tick),
       .cfg_prog_base   (cfg_prog_base),
@@ -161,7 +163,7 @@ module tb_sys;
   // ------------------------------------------------------------ the engine's environment
   usp_axi_mem u_mem (
       .clk                (clk),
-      .rst_n              (rst_n),
+      .rst_n              (eng_rst_n),
       .tb_cycle           (tb_cycle),
       .m_axi_araddr       (m_axi_araddr),
       .m_axi_arlen        (m_axi_arlen),
@@ -218,7 +220,7 @@ module tb_sys;
 
   usp_sensor u_sensor (
       .clk              (clk),
-      .rst_n            (rst_n),
+      .rst_n            (eng_rst_n),
       .m_axi_arvalid    (m_axi_arvalid),
       .m_axi_arready    (m_axi_arready),
       .m_axi_araddr     (m_axi_araddr),
@@ -238,7 +240,7 @@ module tb_sys;
 
   usp_interval_mon u_imon (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (eng_rst_n),
       .tb_cycle      (tb_cycle),
       .frame_tick    (frame_tick),
       .result_valid  (result_valid),
@@ -334,6 +336,8 @@ module tb_sys;
       .pslverr (PSLVERR)
   );
 
+  // On the alarm's reset: it records what the tap sees, and only the alarm's reset clears the
+  // tap's held-AWVALID flop.
   bea_tb_axmon u_axmon (
       .clk     (clk),
       .rst_n   (rst_n),
@@ -371,6 +375,9 @@ module tb_sys;
   integer ticks;
   integer checks;
   logic [31:0] stride;
+  integer eng_rst_drain;  // engine-side reset after W beat eng_rst_beat of this drain (1 = first)
+  integer eng_rst_beat;
+  integer eng_lost;  // frames whose spectrum write the engine-side reset cut or dropped
   logic [31:0] hex_buf[0:MAX_IMAGE-1];
 
   function automatic integer rand_range(input integer lo, input integer hi);
@@ -539,14 +546,17 @@ module tb_sys;
     $fclose(fd);
   endtask
 
+  task automatic start_ticks();
+    u_tick.period_min = case_latency;
+    u_tick.period_max = case_latency + arg_int("period_extra", 40);
+    u_tick.start(tb_cycle + rand_range(300, 400), ticks);
+  endtask
+
   // Register reads while the engine runs, one at a time, until the tick schedule is done.
   task automatic run_frames();
     integer waited;
     logic [31:0] data;
     logic err;
-    u_tick.period_min = case_latency;
-    u_tick.period_max = case_latency + arg_int("period_extra", 40);
-    u_tick.start(tb_cycle + rand_range(300, 400), ticks);
     waited = 0;
     while (!u_tick.done()) begin
       if (read_count > 0 && ($urandom % 100) < 10)
@@ -557,6 +567,66 @@ module tb_sys;
     end
   endtask
 
+  // Engine run: the sensor fills its slots, then enable; the engine loads its program and arms.
+  task automatic start_engine();
+    integer waited;
+    u_sensor.restart();
+    @(posedge clk);
+    while (u_sensor.busy()) @(posedge clk);
+    u_mem.restart();
+    u_imon.restart();
+    enable <= 1'b1;
+    waited = 0;
+    while (!status_ready) begin
+      if (status_err_code != 0) $fatal(1, "tb_sys: engine load failed, code %0d", status_err_code);
+      if (waited > 400000) $fatal(1, "tb_sys: engine not ready");
+      waited = waited + 1;
+      @(posedge clk);
+    end
+  endtask
+
+  // Engine-side reset in operation: right after the handshake edge of W beat eng_rst_beat of
+  // drain eng_rst_drain (as the bus recorder counts them), the engine, its memory, sensor and
+  // interval monitor are reset between edges, with enable low and the ticks stopped, for 2 to 9
+  // edges; the alarm is not reset. The engine drops its AXI valids (engine specification,
+  // section 9), so that drain never gets its remaining W beats nor its B.
+  task automatic cut_engine();
+    integer hold;
+    while (!(u_axmon.opens == eng_rst_drain &&
+             u_axmon.w_beats == 16 * (eng_rst_drain - 1) + eng_rst_beat)) begin
+      if (u_tick.done() || u_axmon.opens > eng_rst_drain)
+        $fatal(1, "tb_sys: W beat %0d of drain %0d not seen", eng_rst_beat, eng_rst_drain);
+      @(posedge clk);
+      #1;
+    end
+    check(u_mem.w_count == eng_rst_beat && !u_mem.w_done, "memory not inside the drain to cut");
+    #2;
+`ifdef BEA_TB_SVA
+    // the engine drops WVALID before WREADY: the tap checker's bus rules do not hold here
+    tb_sys.u_bea.u_axitap.u_tap_chk.bus_rules = 1'b0;
+`endif
+    eng_rst_n = 1'b0;
+    enable = 1'b0;
+    u_tick.stop();
+    eng_lost = u_imon.interval_count - spectra_written;
+    $fdisplay(rec_fd, "XE %0d", tb_cycle - 1);
+    hold = rand_range(2, 9);
+    repeat (hold) begin
+      @(posedge clk);
+      #1;
+      check({m_axi_arvalid, m_axi_rready, m_axi_awvalid, m_axi_wvalid, m_axi_bready} == 5'd0,
+            "engine AXI valid or ready high in reset");
+    end
+    #2;
+    eng_rst_n = 1'b1;
+    $fdisplay(rec_fd, "YE %0d", tb_cycle);
+    repeat (2) @(posedge clk);
+`ifdef BEA_TB_SVA
+    tb_sys.u_bea.u_axitap.u_tap_chk.bus_rules = 1'b1;
+`endif
+    check(eng_lost >= 1, "the engine-side reset cut no spectrum write");
+  endtask
+
   // ------------------------------------------------------------ main
   initial begin
     string  cfg_path;
@@ -565,13 +635,16 @@ module tb_sys;
     $assertoff(0, tb_sys.u_bea);
 `endif
     rst_n = 1'b1;
+    eng_rst_n = 1'b1;
     #1;
     rst_n = 1'b0;
+    eng_rst_n = 1'b0;
     tb_cycle = 32'd0;
     enable = 1'b0;
     checks = 0;
     decisions = 0;
     spectra_written = 0;
+    eng_lost = 0;
     read_count = 0;
     wr_errs = 0;
     out_prev = 18'd0;
@@ -584,8 +657,12 @@ module tb_sys;
     if (!$value$plusargs("case=%s", case_dir)) $fatal(1, "tb_sys: +case=DIR missing");
     if (!$value$plusargs("cfg=%s", cfg_path)) $fatal(1, "tb_sys: +cfg=FILE missing");
     if (!$value$plusargs("record=%s", rec_path)) $fatal(1, "tb_sys: +record=FILE missing");
-    ticks  = arg_int("ticks", 24);
+    ticks = arg_int("ticks", 24);
     stride = arg_int("stride", 64);
+    eng_rst_drain = arg_int("eng_rst_drain", 0);
+    eng_rst_beat = arg_int("eng_rst_beat", 5);
+    if (eng_rst_drain < 0 || eng_rst_drain > ticks || eng_rst_beat < 1 || eng_rst_beat > 15)
+      $fatal(1, "tb_sys: reset point drain %0d beat %0d", eng_rst_drain, eng_rst_beat);
     rec_fd = $fopen(rec_path, "w");
     if (rec_fd == 0) $fatal(1, "tb_sys: cannot write %s", rec_path);
     read_case();
@@ -614,22 +691,22 @@ module tb_sys;
     repeat (2) @(posedge clk);
     #2;
     rst_n = 1'b1;
+    eng_rst_n = 1'b1;
     repeat (3) @(posedge clk);
     $fdisplay(rec_fd, "Y %0d", tb_cycle);
     // the alarm first: its tap follows the engine's spectrum slots
     play_cfg(cfg_path);
-    u_sensor.restart();
-    @(posedge clk);
-    while (u_sensor.busy()) @(posedge clk);
-    u_mem.restart();
-    u_imon.restart();
-    enable <= 1'b1;
-    waited = 0;
-    while (!status_ready) begin
-      if (status_err_code != 0) $fatal(1, "tb_sys: engine load failed, code %0d", status_err_code);
-      if (waited > 400000) $fatal(1, "tb_sys: engine not ready");
-      waited = waited + 1;
-      @(posedge clk);
+    start_engine();
+    start_ticks();
+    if (eng_rst_drain > 0) begin
+      // reset the engine side inside a drain, then a new run: the engine loads its program
+      // again and starts over at frame 0 of channel 0 while the alarm keeps its state
+      fork
+        run_frames();
+        cut_engine();
+      join
+      start_engine();
+      start_ticks();
     end
     run_frames();
     // enable low: the engine finishes and writes its last spectrum
@@ -643,15 +720,16 @@ module tb_sys;
     end
     repeat (40) @(posedge clk);
     check(status_wr_err == (wr_errs != 0), "status_wr_err does not follow the write errors");
-    check(spectra_written == u_imon.interval_count, $sformatf(
-          "%0d spectra written for %0d frames", spectra_written, u_imon.interval_count));
+    // a frame whose drain the engine-side reset cut has its result but no spectrum written
+    check(spectra_written == u_imon.interval_count - eng_lost, $sformatf(
+          "%0d spectra for %0d frames, %0d cut", spectra_written, u_imon.interval_count, eng_lost));
     $fdisplay(rec_fd, "E %0d", tb_cycle);
     $fclose(rec_fd);
     rec_fd = 0;
     $display(
-        "tb_sys: %s, %0d frames (interval %0d..%0d, L %0d), %0d spectra written, %0d decisions",
+        "tb_sys: %s, %0d frames (interval %0d..%0d, L %0d), %0d spectra, %0d cut, %0d decisions",
         case_program, u_imon.interval_count, u_imon.int_min, u_imon.int_max, case_latency,
-        spectra_written, decisions);
+        spectra_written, eng_lost, decisions);
     $display("SIM DONE checks=%0d", checks + u_mem.checks + u_imon.checks + u_apb.checks);
     $finish;
   end
