@@ -126,7 +126,8 @@ sys_eng_reset  the DCT program; after W beat 5 of drain 12 the engine, its memor
                sensor and interval monitor are reset (the alarm is not), the engine is
                enabled again, reloads and runs 32 frames from frame 0: the cut drain is
                never decided, every answered write is (B + 10, its channel, bad when
-               BRESP is not OKAY), 43 in all, 32 after the reset; one overlap
+               BRESP is not OKAY or when it is the overlap that abandons the cut drain),
+               43 in all, 32 after the reset; one overlap, one abandoned burst
 =============  ====================================================================
 
 4. Unit tests (``tb/bea/unit/<unit>/``, seeds 1 and 2)

@@ -27,9 +27,10 @@ the engine model's (expect.hex of the case) in the engine's frame order, so that
 model runs on the engine model's spectra; an engine-side reset starts the engine over at its
 frame 0. And, independently of the alarm model, every engine write that got its B (the k-th B
 of an engine run answers its k-th write, channel k mod channels) must be decided at B + 10 with
-its channel, bad exactly when BRESP or BID is not 0, and nothing else decided: a write cut by an
-engine-side reset is never decided, and every write after it is. Prints "TEST PASSED" with the
-figures, or the first mismatches and "TEST FAILED" and exits 1.
+its channel, bad when BRESP or BID is not 0 or when it is the overlap after a cut drain, and
+nothing else decided: a write cut by an engine-side reset is never decided, and every write
+after it is. Prints "TEST PASSED" with the figures, or the first mismatches and "TEST FAILED"
+and exits 1.
 """
 
 import argparse
@@ -238,13 +239,29 @@ def check_engine(rec, case_dir, errors):
 def check_engine_decisions(rec, case_dir, errors):
     """System test, independent of the alarm model: with every channel on the tap, the k-th B
     of an engine run answers its k-th spectrum write (channel k mod channels), decided at
-    B + DEC_LAT_TAP, bad exactly when BRESP or BID is not 0; no other decision. Returns the
-    writes decided as specified, all and those after an engine-side reset."""
+    B + DEC_LAT_TAP, bad when BRESP or BID is not 0 and, after an engine-side reset that cut a
+    drain (an AW without its B), for the run's first write: its AW opens while the cut burst is
+    outstanding, an overlap, tracked as a bad burst. No other decision. Returns the writes
+    decided as specified, all and those after an engine-side reset."""
     channels, _ = engine_channels(case_dir)
-    writes, answers = {}, {}
+    writes, opens, answered = {}, {}, {}
     for b, _addr, _data in rec.engine_writes:
         run = engine_run(rec, b)
         writes[run] = writes.get(run, 0) + 1
+    for edge, _phase, kind, _payload in rec.events:
+        if kind in ("open", "bresp"):
+            count = opens if kind == "open" else answered
+            run = engine_run(rec, edge)
+            count[run] = count.get(run, 0) + 1
+    cut = {}
+    for run in range(len(rec.eng_resets) + 1):
+        w, o, a = writes.get(run, 0), opens.get(run, 0), answered.get(run, 0)
+        cut[run] = o - a
+        if w != a:
+            errors.append("engine run %d: %d spectrum writes, %d B handshakes" % (run, w, a))
+        if cut[run] not in ((0, 1) if run < len(rec.eng_resets) else (0,)):
+            errors.append("engine run %d: %d bursts opened, %d answered" % (run, o, a))
+    answers = {}
     want = {}
     for edge, _phase, kind, payload in rec.events:
         if kind != "bresp":
@@ -253,11 +270,9 @@ def check_engine_decisions(rec, case_dir, errors):
         k = answers.get(run, 0)
         answers[run] = k + 1
         resp, ident = payload
-        want[(edge + m.d.DEC_LAT_TAP, k % channels, int(resp != 0 or ident != 0))] = (run, k, edge)
-    for run in sorted(set(writes) | set(answers)):
-        if writes.get(run, 0) != answers.get(run, 0):
-            errors.append("engine run %d: %d spectrum writes, %d B handshakes"
-                          % (run, writes.get(run, 0), answers.get(run, 0)))
+        overlap = run >= 1 and k == 0 and cut.get(run - 1, 0) > 0
+        bad = int(resp != 0 or ident != 0 or overlap)
+        want[(edge + m.d.DEC_LAT_TAP, k % channels, bad)] = (run, k, edge)
     got = set(rec.dv)
     done = done_after = 0
     missed = 0
