@@ -428,13 +428,15 @@ Each line: what, and why.
   reports line and branch figures only for `rtl/env/*.v`. STATUS, IRQ_SUM and `env_irq` are
   checked within a window of a few edges after each event, not at the exact edge; the FIFO proof covers sample order, its
   Verilator twin does not (the unit tests check order against reference queues).
-- Band-energy alarm: the tap follows the engine's write pattern only: a second burst before B
-  is not tracked (counted as an overlap), W beats before AWVALID give a short, bad burst, and
-  the outstanding-burst count saturates at 3; the bin stream pauses one cycle after every B on
-  the tap; thresholds have no reset and must be written before a channel is enabled.
-- Band-energy alarm: not tested: counter saturation and wrap (65,536 events), a fourth
-  outstanding burst, EN changing between a spectrum's end and its decision, a protocol error on
-  a dropped stream spectrum at the top level.
+- Band-energy alarm: the tap follows the engine's write pattern only: an AW before the previous
+  burst's B (counted as an overlap) abandons that burst, which the engine leaves only when a
+  reset cuts its drain, and is itself decided bad, so each burst left without its B costs two
+  spectra; W beats before AWVALID give a short, bad burst; the bin stream pauses one cycle
+  after every B on the tap; thresholds have no reset and must be written before a channel is
+  enabled.
+- Band-energy alarm: not tested: counter saturation and wrap (65,536 events), EN changing
+  between a spectrum's end and its decision, a protocol error on a dropped stream spectrum at
+  the top level.
 - Companion tops (`env_top`, `bea_top`, `lsc_top`, `lsc_usp_pair`) are wiring and have no unit
   bench of their own; their top-level tests cover them.
 - Lockstep comparator: `lsc_fatal` is a single line and the diagnostic registers (STATUS,
