@@ -117,7 +117,8 @@ engine's memory, sensor, tick and interval models (``tb/top``), eight channels; 
 watches the engine's AW, W and B through its tap (``TAP_BASE`` = ``cfg_out_base``,
 ``TAP_STRIDE`` = ``cfg_frame_stride``). Thresholds come from the engine model's spectra
 (``expect.hex``) so that warnings and alarms set and clear. The memory answers three spectrum
-writes with SLVERR or DECERR: their spectra must be bad. The scoreboard checks each engine
+writes of each engine run with SLVERR or DECERR (its write count restarts with its reset): their
+spectra must be bad. The scoreboard checks each engine
 write against the engine model's spectrum of that frame, then the alarm against the model run
 on those spectra.
 
