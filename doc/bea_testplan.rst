@@ -94,11 +94,14 @@ tap_cut        a drain cut by a reset of the engine and its memory, the alarm ru
                burst with five W beats and no B, then sixteen bursts of all channels across
                TAP_EN, SRC and EN toggles, each decided 10 edges after its B (the first is an
                overlap that abandons the cut burst and is decided bad: TAP_CNT.OVERLAP 1,
-               STATUS.OVERLAP; the other fifteen good); then cuts after 0..16 beats and
-               before the AW handshake among good bursts, AWs opening in the cycle of a B
-               (overlaps not tracked), random bus timing, W beats with the AW, TAP_EN off
-               over a cut, reads (lat_tap_n, decisions, overlap, abandoned: tracked bursts
-               ended by an overlap)
+               STATUS.OVERLAP; the other fifteen good); cuts abandoned by a burst outside
+               every slot and cuts after cuts, each followed by good bursts with exact
+               ENERGY, AVG and MAX (none of the cut's sums); then cuts after 0..16 beats
+               and before the AW handshake among good bursts, some followed by an outside
+               burst, AWs opening in the cycle of a B (overlaps not tracked), random bus
+               timing, W beats with the AW, TAP_EN off over a cut, reads (lat_tap_n,
+               decisions, overlap, abandoned: tracked bursts ended by an overlap, outside);
+               also under Icarus
 stream_bad     index errors, no last, early last, last at position 0 and 34, channel change
                inside a spectrum, bad flag, EN and SRC dropping spectra; also under Icarus
 apb            outside the map, misaligned, read-only, locked, out-of-range writes, strobes,

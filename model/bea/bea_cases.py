@@ -413,9 +413,11 @@ def recipe_tap_cut(ops):
     """A drain cut by a reset of the engine and its memory while the alarm runs on: a burst
     that took five W beats and never gets its B (section 4.4: the next AW abandons it and is
     tracked as a bad burst); every later spectrum decided, across TAP_EN, SRC and EN toggles.
-    Then cuts at random beat counts 0..16, before the AW handshake and after WLAST, among good
-    bursts, with random bus timing (W beats with the AW in two rounds), AWs opening in the
-    cycle of a B (overlaps not tracked) and reads of ENERGY, AVG, MAX, TAP_CNT and STATUS."""
+    Then cuts abandoned by a burst outside every slot (the cut's partial sums cleared before
+    the next good burst), and cuts after cuts. Then cuts at random beat counts 0..16, before
+    the AW handshake and after WLAST, among good bursts, some followed by an outside burst,
+    with random bus timing (W beats with the AW in two rounds), AWs opening in the cycle of a
+    B (overlaps not tracked) and reads of ENERGY, AVG, MAX, TAP_CNT and STATUS."""
     base_setup(ops)
     ops.tap_base, ops.tap_stride = 0x00050000, 0x40
     ops.write(d.A_TAP_BASE, ops.tap_base)
@@ -449,7 +451,48 @@ def recipe_tap_cut(ops):
             ops.read(d.band_addr(chan, 0, r))
             ops.read(d.A_HI)
         ops.read(d.A_CNT + 4 * chan)
-    # random part: cuts among good bursts, every cut kind in each round
+
+    def read_channel(chan):
+        for b in range(d.NBANDS):
+            for r in (d.R_ENERGY, d.R_AVG, d.R_MAX):
+                ops.read(d.band_addr(chan, b, r))
+                ops.read(d.A_HI)
+        ops.read(d.A_CNT + 4 * chan)
+
+    # addresses in no slot: past the last slot, below the base, far off, off a slot boundary
+    outside = [ops.slot(8), ops.tap_base - 0x40, ops.tap_base ^ 0x01000000,
+               ops.slot(8) + 0x24, 0x00000000]
+    # a cut burst followed by a burst outside every slot, with its B: the outside burst opens
+    # while the cut one is outstanding (OUTSIDE and OVERLAP counted) and abandons it; the cut
+    # burst's partial sums must not reach the next burst in a slot, decided good
+    for cut_chan, beats, out_addr, next_chan in ((2, 7, outside[0], 5), (6, 16, outside[1], 6),
+                                                 (0, 1, outside[3], 3)):
+        ops.cut(ops.slot(cut_chan), x(), beats)
+        ops.burst(out_addr, x())
+        ops.burst(ops.slot(next_chan), x())
+        ops.sync()
+        read_channel(next_chan)
+        ops.burst(ops.slot(cut_chan), x())
+        ops.sync()
+        read_channel(cut_chan)
+    # a cut after a cut: the second cut burst is a tracked overlap (bad) abandoning the first,
+    # and is itself abandoned by the next AW, in a slot (a bad overlap) or outside every slot
+    ops.cut(ops.slot(3), x(), 9)
+    ops.cut(ops.slot(4), x(), 4)
+    ops.burst(ops.slot(1), x())
+    ops.burst(ops.slot(4), x())
+    ops.sync()
+    read_channel(4)
+    ops.cut(ops.slot(7), x(), 12)
+    ops.cut(ops.slot(1), x(), 3)
+    ops.burst(outside[2], x())
+    ops.burst(ops.slot(7), x())
+    ops.sync()
+    read_channel(7)
+    ops.read(d.A_TAP_CNT)
+    ops.read(d.A_STATUS)
+    # random part: cuts among good bursts, every cut kind in each round, some cuts followed by
+    # a burst outside every slot, and outside bursts on their own
     rng = ops.rng
     for rnd in range(6):
         for knob, lo, hi in (("ax_awready", 30, 100), ("ax_wready", 40, 100),
@@ -465,12 +508,17 @@ def recipe_tap_cut(ops):
             ops.sync()
             ops.set_ctrl(0x1FFFF)
         cuts = [0, 16, -1] + [int(v) for v in rng.integers(0, 17, 3)]
-        items = ["good"] * 10 + ["at_b"] * 2 + cuts
+        items = ["good"] * 10 + ["at_b"] * 2 + ["outside", "cut_out"] + cuts
         order = [items[int(i)] for i in rng.permutation(len(items))]
         for item in order:
             chan = int(rng.integers(0, 8))
             if item == "good":
                 ops.burst(ops.slot(chan), x())
+            elif item == "outside":
+                ops.burst(outside[int(rng.integers(0, len(outside)))], x())
+            elif item == "cut_out":  # a cut whose successor is outside every slot
+                ops.cut(ops.slot(chan), x(), int(rng.integers(0, 17)))
+                ops.burst(outside[int(rng.integers(0, len(outside)))], x())
             elif item == "at_b":  # a burst, and an AW with its B: counted, not tracked
                 ops.burst(ops.slot(chan), x())
                 ops.burst(ops.slot(int(rng.integers(0, 8))), x(), kind=4)

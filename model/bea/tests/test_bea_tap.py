@@ -287,6 +287,26 @@ def test_overlap_outside_every_slot_is_counted_twice_and_ends_the_tracking():
     assert read_at(blk, b + 20) == (1 << 16) | 1
 
 
+def test_cut_after_cut_then_outside_overlap_leaves_nothing_in_the_next_sums():
+    """Two cut bursts in a row in slots, then a burst outside every slot with its B: the second
+    cut abandons the first, the outside burst abandons the second (both overlaps, the outside
+    one counted twice); the next burst in a slot is good with its own energy only."""
+    ev = []
+    t = setup(ev)
+    c1 = burst(ev, t, slot(3), [20000] * 32, beats=9, b=False)
+    c2 = burst(ev, c1 + 3, slot(4), [20000] * 32, beats=4, b=False)
+    b_out = burst(ev, c2 + 3, BASE ^ 0x01000000)
+    x = bins()
+    b = burst(ev, b_out + 2, slot(7), x)
+    read(ev, b + 20, d.band_addr(7, 0, d.R_ENERGY))
+    read(ev, b + 24, d.A_TAP_CNT)
+    blk = run(ev)
+    assert blk.decisions == [(b + 10, 7, 0)]
+    assert blk.fig["overlap"] == 2 and blk.fig["outside"] == 1 and blk.fig["abandoned"] == 2
+    assert read_at(blk, b + 20) == energy(x)
+    assert read_at(blk, b + 24) == (2 << 16) | 1
+
+
 # ------------------------------------------------------------------ TAP_EN, SRC, reset
 def test_bookkeeping_runs_with_tap_en_off_and_counts_nothing():
     ev = []

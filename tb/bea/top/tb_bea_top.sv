@@ -193,7 +193,10 @@ module tb_bea_top;
   );
 
   // ------------------------------------------------------------ output record
-  // Sampled at each rising edge: the values after the previous edge (e = tb_cycle - 1).
+  // Sampled at each rising edge: the values after the previous edge (e = tb_cycle - 1). The
+  // record starts from the reset value: the power-up state before the first edge is not taken
+  // as a change (a flop whose random initial value already equals its reset value sees no reset
+  // edge and only resets at the first clock edge).
   logic [17:0] out_prev;
   integer decisions;
   integer checks;
@@ -218,7 +221,7 @@ module tb_bea_top;
         decisions = decisions + 1;
       end
     end
-    out_prev <= now;
+    if (tb_cycle != 0) out_prev <= now;
   end
 
   // ------------------------------------------------------------ operations
