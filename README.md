@@ -289,13 +289,16 @@ What runs and passes, each with the make target that shows it:
 - Unit benches of all ten units against references written from the specification, top-level
   tests (directed: thresholds exactly at set and clear, debounce runs broken one frame short,
   bad frames inside a run, overlapping bands, -32768 in every bin, tap bursts with bad
-  responses, overlaps and stray B; random on fixed seeds; reset in operation; random APB
-  accesses), two of them also under Icarus 13 with identical records (`make bea-tests`, part
-  of `make test`).
+  responses, overlaps and stray B, bursts cut without their B at every beat count; random on
+  fixed seeds; reset in operation; random APB accesses), three of them also under Icarus 13
+  with identical records (`make bea-tests`, part of `make test`).
 - System tests (`make bea-sys-tests`): the engine's trimmed build with its memory, sensor and
   tick models running the DCT and the FIR programs, the alarm on its AXI4 write channels, three
-  failing spectrum writes per run; all 32 spectra per run equal the engine model's and every
-  energy, average, level, pin and interrupt edge equals the alarm model's.
+  failing spectrum writes per engine run; every spectrum equals the engine model's and every
+  energy, average, level, pin and interrupt edge equals the alarm model's. In `sys_eng_reset`
+  the engine and its memory are reset after the fifth W beat of a drain while the alarm runs
+  on: the cut drain is not decided, the next is decided bad, and every later spectrum is
+  decided 10 cycles after its B.
 - The model's energies against NumPy int64 sums of squares (`make model-test`).
 
 | figure | measured | target | make target |
