@@ -584,8 +584,10 @@ en_res_row_q        out  64     row selects of the decision pipeline's reads: bi
 
 Stages e1..e5 of section 7. The eight band sums clear at a close; a close without a pair
 delivers the sums as they are. Band membership is taken at e1 from the token's channel. A
-dropped spectrum (ok = 0) gives no result. The close is registered once per band at e4, so no
-single flop drives the 576 sum and result flops.
+dropped spectrum (ok = 0) gives no result. The close and the processed-spectrum flag are
+registered at e4 once per band and the row selects once per word, as flops kept apart in
+synthesis (10.7): no single flop drives the 576 sum and result flops, and each row select bit
+drives only its own word's reads.
 
 10.5 ``bea_avg``
 ----------------
@@ -676,12 +678,20 @@ mem_alarm_row       out  512
 ``ram_wr_data`` (COLS*WIDTH, column c's data at ``c*WIDTH``) write word (r, c) with column
 c's data at the edge; ``ram_rd_sel`` (ROWS*COLS) -> ``ram_rd_data`` (COLS*WIDTH): column c is
 the OR over r of the selected words; ``ram_rd2_sel`` (ROWS*COLS) -> ``ram_rd2_data`` (WIDTH):
-the OR of all selected words. Every select is a flop or a gate of two flops (a row flop and its
-qualifier: ``avg_wr_sel`` with the good-spectrum flag, ``avg_out_sel`` with the band's BEN),
-never a decode of an address that arrives late in
-the cycle; a select with a fanout of hundreds is a gate output, which the synthesis buffers
-(it does not buffer flop outputs before placement). At most one select is set per column (row
-port) or in all (word port).
+the OR of all selected words. Every select is a flop or a gate of flops, never a decode of an
+address that arrives late in the cycle, and each drives the gates of one word or one threshold
+column only: ``avg_wr_sel`` is a flop per word (the word's write enables in ENERGY, AVG and
+MAX), ``top_frm_row`` the OR of the two sources' row flops of the word (its reads in AVG and
+MAX), ``avg_out_sel`` a gate of the band's BEN with the SET or the CLR copy of the row flop (one
+threshold column's reads in both arrays), ``regs_mem_word_q`` a flop per word. The flow's
+synthesis merges flops and gates with equal inputs, buffers no flop output before placement
+and cannot be relied on to buffer or size a gate of large fanout, so merged copies would be one
+net per row with the loads of the whole row. The replicated flops (the write selects, the row
+flops behind ``top_frm_row`` and ``avg_out_sel``, the per-band PRIMED flag of ``bea_avg``, the
+per-band close and processed-spectrum flags of ``bea_energy``) therefore carry the ``keep``
+attribute, one bit per always block, since the synthesis also reduces the equal bits of a kept
+multi-bit register to one. At most one select is set per column (row port) or in all (word
+port).
 
 10.8 ``bea_regs``
 -----------------
@@ -713,22 +723,23 @@ make target            result
 =====================  ========================================================================
 ``lint-bea``           Verilator -Wall and slang -Wextra clean (the shared waivers only)
 ``elab-bea``           hierarchy, proc, check -assert, no latch or SR cell, no combinational
-                       loop; 116,767 generic cells, flat
-``bea-synth``          stock flow synthesis of ``bea_top``: 244,290 cells (133,193 buffers,
-                       22,491 flops), 2,975,313 um2
-``bea-sta``            slow corner, data pins, before placement: worst setup slack +0.865 ns at
-                       12.5 ns (``u_energy_in`` result row to the max-hold write data of
-                       ``bea_avg``); the margin moved between +0.29 and +0.97 ns over
-                       syntheses of near-identical RTL; port-path hold at the fast corner,
-                       ideal clocks: -0.229 ns from the inputs, -0.470 ns to the outputs
-                       (repaired in layout)
+                       loop; 117,302 generic cells, flat
+``bea-synth``          stock flow synthesis of ``bea_top``: 244,145 cells (133,176 buffers,
+                       22,703 flops), 3,008,026 um2
+``bea-sta``            slow corner, data pins, before placement: worst setup slack +2.050 ns at
+                       12.5 ns (the token channel of ``bea_in`` to the band membership of
+                       ``u_energy_in``); port-path hold at the fast corner, ideal clocks:
+                       -0.229 ns from the inputs, -0.470 ns to the outputs (repaired in layout)
 =====================  ========================================================================
 
 About 16,000 of the flops are the storage of section 6 and most of the other cells are its read
-ports and the synthesis's buffer chains on the select nets; SRAM macros would shrink the area
-(section 6 gives the reasons for flops). Timing before placement holds only because every
-select with a large fanout is a gate output (10.7): the flow's synthesis does not buffer flop
-outputs, and it merges replicated flops. A smoke bench outside the repository checked one
+ports and the buffers the synthesis puts on them; SRAM macros would shrink the area (section 6
+gives the reasons for flops). Timing before placement does not rest on the synthesis's
+buffering: each select drives one word or one column (10.7), so in the synthesized netlist the
+largest select nets are the write selects, minimum-size flops with 123 to 130 loads and no
+buffer, and every path from a select keeps at least 4.4 ns of slack. The worst paths start at
+the token channel flops of ``bea_in`` and ``bea_axitap``, each with 161 loads in the band
+membership's channel select. A smoke bench outside the repository checked one
 stream and one tap spectrum per path, the averaging, max-hold, a SLVERR burst, an outside and
 an overlapping burst, a stray B, an early last and back-to-back bursts of all channels; it is
 not a test of record.

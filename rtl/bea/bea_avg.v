@@ -46,21 +46,21 @@ module bea_avg (
   localparam integer AVG_ROWS = BEA_NRAM_ROWS;
   localparam integer AVG_ROW_W = AVG_NB * BEA_E_W;
   localparam integer AVG_THR_COLS = 2 * BEA_NBAND;
+  localparam integer AVG_NW = AVG_ROWS * AVG_NB;  // 64 band words
 
   // ---------------------------------------------------------------- a1 registers
   reg                              avg_valid_a1_q;
   reg     [          BEA_CH_W-1:0] avg_chan_a1_q;
   reg                              avg_bad_a1_q;
-  reg                              avg_primed_a1_q;
+  reg     [            AVG_NB-1:0] avg_primed_a1_q;  // one copy per band, for its 36 muxes
   reg     [         AVG_ROW_W-1:0] avg_e_a1_q;
   reg     [         AVG_ROW_W-1:0] avg_old_a1_q;
   reg     [         AVG_ROW_W-1:0] avg_max_a1_q;  // new max-hold
   reg     [ AVG_NB*BEA_DIFF_W-1:0] avg_diff_a1_q;
   reg     [AVG_NB*BEA_AVG_A_W-1:0] avg_shift_a1_q;
   reg     [            AVG_NB-1:0] avg_clr_a1_q;  // clears taken by this spectrum
-  reg     [          AVG_ROWS-1:0] avg_wr_row_q;  // row of the spectrum's channel
-  reg                              avg_wr_good_q;  // a good spectrum: its rows are written
-  reg     [          AVG_ROWS-1:0] avg_out_row_q;  // row for the threshold reads of l1
+  reg     [            AVG_NW-1:0] avg_wr_sel_q;  // word selects of a good spectrum's row
+  reg     [        2*AVG_ROWS-1:0] avg_out_row_q;  // l1 threshold row: SET and CLR copies
 
   reg                              avg_primed_now;
   reg     [            AVG_NB-1:0] avg_clr_now;
@@ -72,7 +72,6 @@ module bea_avg (
   // Channel state and AVG_A through the one-hot row selects (row r of band b at r*8 + b).
   integer                          row;
   integer                          col;
-  integer                          wr_row;
   always @(*) begin
     avg_primed_now = 1'b0;
     avg_clr_now = {AVG_NB{1'b0}};
@@ -113,30 +112,37 @@ module bea_avg (
           avg_diff_a1_q[band*BEA_DIFF_W+:BEA_DIFF_W]
       ) >>> avg_shift_a1_q[band*BEA_AVG_A_W+:BEA_AVG_A_W];
       assign avg_sum = {1'b0, avg_old_a1_q[band*BEA_E_W+:BEA_E_W]} + avg_step;
-      assign avg_new[band*BEA_E_W+:BEA_E_W] = avg_primed_a1_q ? avg_sum[BEA_E_W-1:0]
+      assign avg_new[band*BEA_E_W+:BEA_E_W] = avg_primed_a1_q[band] ? avg_sum[BEA_E_W-1:0]
           : avg_e_a1_q[band*BEA_E_W+:BEA_E_W];
+
+      // PRIMED at a1, a copy per band kept apart in synthesis (keep): merged, the copies would
+      // make one flop with the loads of all the bands.
+      (* keep *)
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          avg_primed_a1_q[band] <= 1'b0;
+        end else begin
+          avg_primed_a1_q[band] <= avg_primed_now;
+        end
+      end
     end
   endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      avg_valid_a1_q  <= 1'b0;
-      avg_chan_a1_q   <= {BEA_CH_W{1'b0}};
-      avg_bad_a1_q    <= 1'b0;
-      avg_primed_a1_q <= 1'b0;
-      avg_e_a1_q      <= {AVG_ROW_W{1'b0}};
-      avg_old_a1_q    <= {AVG_ROW_W{1'b0}};
-      avg_max_a1_q    <= {AVG_ROW_W{1'b0}};
-      avg_diff_a1_q   <= {AVG_NB * BEA_DIFF_W{1'b0}};
-      avg_shift_a1_q  <= {AVG_NB * BEA_AVG_A_W{1'b0}};
-      avg_clr_a1_q    <= {AVG_NB{1'b0}};
-      avg_wr_row_q    <= {AVG_ROWS{1'b0}};
-      avg_wr_good_q   <= 1'b0;
+      avg_valid_a1_q <= 1'b0;
+      avg_chan_a1_q  <= {BEA_CH_W{1'b0}};
+      avg_bad_a1_q   <= 1'b0;
+      avg_e_a1_q     <= {AVG_ROW_W{1'b0}};
+      avg_old_a1_q   <= {AVG_ROW_W{1'b0}};
+      avg_max_a1_q   <= {AVG_ROW_W{1'b0}};
+      avg_diff_a1_q  <= {AVG_NB * BEA_DIFF_W{1'b0}};
+      avg_shift_a1_q <= {AVG_NB * BEA_AVG_A_W{1'b0}};
+      avg_clr_a1_q   <= {AVG_NB{1'b0}};
     end else begin
       avg_valid_a1_q <= top_frm_valid;
       avg_chan_a1_q <= top_frm_chan;
       avg_bad_a1_q <= top_frm_bad;
-      avg_primed_a1_q <= avg_primed_now;
       avg_e_a1_q <= top_frm_energy;
       avg_old_a1_q <= mem_avg_row;
       avg_max_a1_q <= avg_max_new;
@@ -146,11 +152,6 @@ module bea_avg (
       // although this one takes the earlier clear of the band.
       avg_clr_a1_q    <= avg_clr_now & ~((regs_maxclr_wr && (regs_maxclr_chan == top_frm_chan))
           ? regs_maxclr_mask : {AVG_NB{1'b0}});
-      // Bad spectra write no row.
-      for (wr_row = 0; wr_row < AVG_ROWS; wr_row = wr_row + 1) begin
-        avg_wr_row_q[wr_row] <= (top_frm_chan == wr_row[BEA_CH_W-1:0]);
-      end
-      avg_wr_good_q <= top_frm_valid && !top_frm_bad;
     end
   end
 
@@ -159,30 +160,48 @@ module bea_avg (
   assign avg_wr_avg = avg_new;
   assign avg_wr_max = avg_max_a1_q;
 
-  // Word selects are gates of two flops (row and qualifier), never a flop alone: the select
-  // nets have fanouts of hundreds, which the synthesis buffers on gate outputs only.
+  // The select flops are copies, one per word (writes) and one per threshold column kind
+  // (reads), kept apart in synthesis (keep): the copies have equal inputs, and merged they would
+  // be one net per row with the loads of the whole row. The synthesis also reduces the equal
+  // bits of a kept multi-bit register to one, so each copy is a one-bit always block.
   genvar ch;
+  genvar thr;
   generate
     for (ch = 0; ch < AVG_ROWS; ch = ch + 1) begin : g_sel
-      // ENERGY, AVG, MAX word (row r, band b) at r*8 + b, written at U.
-      assign avg_wr_sel[ch*AVG_NB+:AVG_NB] = {AVG_NB{avg_wr_row_q[ch] && avg_wr_good_q}};
-      // Threshold words of bea_level's l1 stage: row r, column j at r*16 + j. The compares are
-      // used only with avg_out_valid_q, so the select needs no qualifier but the band enable: a
-      // disabled band's thresholds are not read (its levels stay 0), and each band's select is
-      // its own gate, driving the 128 gates of its two thresholds in both arrays.
-      for (band = 0; band < AVG_NB; band = band + 1) begin : g_thr
-        assign avg_out_sel[ch*AVG_THR_COLS+2*band+:2] =
-            {2{avg_out_row_q[ch] && mem_band_cfg[(ch*AVG_NB+band)*BEA_CFG_W+BEA_F_BEN]}};
+      for (band = 0; band < AVG_NB; band = band + 1) begin : g_wr
+        // ENERGY, AVG and MAX word (row r, band b) at r*8 + b, written at U for a good spectrum
+        // (bad spectra write no row): each select drives its word's enables in the three arrays.
+        (* keep *)
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            avg_wr_sel_q[ch*AVG_NB+band] <= 1'b0;
+          end else begin
+            avg_wr_sel_q[ch*AVG_NB+band] <= top_frm_valid && !top_frm_bad && (top_frm_chan == ch);
+          end
+        end
       end
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          avg_out_row_q[ch] <= 1'b0;
-        end else begin
-          avg_out_row_q[ch] <= (avg_chan_a1_q == ch);
+      // Threshold words of bea_level's l1 stage: row r, column j at r*16 + j, the row of the
+      // channel last in a1. The compares are used only with avg_out_valid_q, so the select needs
+      // no qualifier but the band enable: a disabled band's thresholds are not read (its levels
+      // stay 0). The row flop has a SET and a CLR copy, so that each column's select is a gate
+      // of its own, driving the 64 gates of its threshold in both arrays.
+      for (thr = 0; thr < 2; thr = thr + 1) begin : g_out
+        (* keep *)
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            avg_out_row_q[2*ch+thr] <= 1'b0;
+          end else begin
+            avg_out_row_q[2*ch+thr] <= (avg_chan_a1_q == ch);
+          end
+        end
+        for (band = 0; band < AVG_NB; band = band + 1) begin : g_thr
+          assign avg_out_sel[ch*AVG_THR_COLS+2*band+thr] =
+              avg_out_row_q[2*ch+thr] && mem_band_cfg[(ch*AVG_NB+band)*BEA_CFG_W+BEA_F_BEN];
         end
       end
     end
   endgenerate
+  assign avg_wr_sel = avg_wr_sel_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

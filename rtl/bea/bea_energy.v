@@ -59,11 +59,11 @@ module bea_energy (
   reg  [       EN_NB*BEA_E_W-1:0] en_acc_q;
   // close, channel, bad and ok ride along e1 .. e4
   reg  [                     3:1] en_close_q;
-  reg  [               EN_NB-1:0] en_close_e4_q;  // one copy per band: each drives 72 flops
+  reg  [               EN_NB-1:0] en_close_e4_q;  // one copy per band, for its 36 sum flops
   reg  [          4*BEA_CH_W-1:0] en_chan_q;
   reg  [                     4:1] en_bad_q;
   reg  [                     3:1] en_ok_q;
-  reg                             en_use_e4_q;  // close of a processed spectrum
+  reg  [               EN_NB-1:0] en_use_e4_q;  // close of a processed spectrum, per band
 
   wire [           BEA_MAG_W-1:0] en_mag0;
   wire [           BEA_MAG_W-1:0] en_mag1;
@@ -112,55 +112,76 @@ module bea_energy (
   // ---------------------------------------------------------------- e1 .. e4
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      en_mag0_e1_q  <= {BEA_MAG_W{1'b0}};
-      en_mag1_e1_q  <= {BEA_MAG_W{1'b0}};
-      en_in0_e1_q   <= {EN_NB{1'b0}};
-      en_in1_e1_q   <= {EN_NB{1'b0}};
-      en_hh0_e2_q   <= {EN_PP_W{1'b0}};
-      en_hl0_e2_q   <= {EN_PP_W{1'b0}};
-      en_ll0_e2_q   <= {EN_PP_W{1'b0}};
-      en_hh1_e2_q   <= {EN_PP_W{1'b0}};
-      en_hl1_e2_q   <= {EN_PP_W{1'b0}};
-      en_ll1_e2_q   <= {EN_PP_W{1'b0}};
-      en_in0_e2_q   <= {EN_NB{1'b0}};
-      en_in1_e2_q   <= {EN_NB{1'b0}};
-      en_sq0_e3_q   <= {BEA_SQ_W{1'b0}};
-      en_sq1_e3_q   <= {BEA_SQ_W{1'b0}};
-      en_in0_e3_q   <= {EN_NB{1'b0}};
-      en_in1_e3_q   <= {EN_NB{1'b0}};
-      en_part_e4_q  <= {EN_NB * BEA_PAIR_SUM_W{1'b0}};
-      en_close_q    <= 3'd0;
-      en_close_e4_q <= {EN_NB{1'b0}};
-      en_use_e4_q   <= 1'b0;
-      en_chan_q     <= {4 * BEA_CH_W{1'b0}};
-      en_bad_q      <= 4'd0;
-      en_ok_q       <= 3'd0;
+      en_mag0_e1_q <= {BEA_MAG_W{1'b0}};
+      en_mag1_e1_q <= {BEA_MAG_W{1'b0}};
+      en_in0_e1_q  <= {EN_NB{1'b0}};
+      en_in1_e1_q  <= {EN_NB{1'b0}};
+      en_hh0_e2_q  <= {EN_PP_W{1'b0}};
+      en_hl0_e2_q  <= {EN_PP_W{1'b0}};
+      en_ll0_e2_q  <= {EN_PP_W{1'b0}};
+      en_hh1_e2_q  <= {EN_PP_W{1'b0}};
+      en_hl1_e2_q  <= {EN_PP_W{1'b0}};
+      en_ll1_e2_q  <= {EN_PP_W{1'b0}};
+      en_in0_e2_q  <= {EN_NB{1'b0}};
+      en_in1_e2_q  <= {EN_NB{1'b0}};
+      en_sq0_e3_q  <= {BEA_SQ_W{1'b0}};
+      en_sq1_e3_q  <= {BEA_SQ_W{1'b0}};
+      en_in0_e3_q  <= {EN_NB{1'b0}};
+      en_in1_e3_q  <= {EN_NB{1'b0}};
+      en_part_e4_q <= {EN_NB * BEA_PAIR_SUM_W{1'b0}};
+      en_close_q   <= 3'd0;
+      en_chan_q    <= {4 * BEA_CH_W{1'b0}};
+      en_bad_q     <= 4'd0;
+      en_ok_q      <= 3'd0;
     end else begin
-      en_mag0_e1_q  <= en_mag0;
-      en_mag1_e1_q  <= en_mag1;
-      en_in0_e1_q   <= en_in0;
-      en_in1_e1_q   <= en_in1;
-      en_hh0_e2_q   <= {8'd0, en_mag0_e1_q[15:8]} * {8'd0, en_mag0_e1_q[15:8]};
-      en_hl0_e2_q   <= {8'd0, en_mag0_e1_q[15:8]} * {8'd0, en_mag0_e1_q[7:0]};
-      en_ll0_e2_q   <= {8'd0, en_mag0_e1_q[7:0]} * {8'd0, en_mag0_e1_q[7:0]};
-      en_hh1_e2_q   <= {8'd0, en_mag1_e1_q[15:8]} * {8'd0, en_mag1_e1_q[15:8]};
-      en_hl1_e2_q   <= {8'd0, en_mag1_e1_q[15:8]} * {8'd0, en_mag1_e1_q[7:0]};
-      en_ll1_e2_q   <= {8'd0, en_mag1_e1_q[7:0]} * {8'd0, en_mag1_e1_q[7:0]};
-      en_in0_e2_q   <= en_in0_e1_q;
-      en_in1_e2_q   <= en_in1_e1_q;
-      en_sq0_e3_q   <= en_sq0;
-      en_sq1_e3_q   <= en_sq1;
-      en_in0_e3_q   <= en_in0_e2_q;
-      en_in1_e3_q   <= en_in1_e2_q;
-      en_part_e4_q  <= en_part;
-      en_close_q    <= {en_close_q[2:1], tok_close};
-      en_close_e4_q <= {EN_NB{en_close_q[3]}};
-      en_use_e4_q   <= en_close_q[3] && en_ok_q[3];
-      en_chan_q     <= {en_chan_q[3*BEA_CH_W-1:0], tok_chan};
-      en_bad_q      <= {en_bad_q[3:1], tok_bad};
-      en_ok_q       <= {en_ok_q[2:1], tok_ok};
+      en_mag0_e1_q <= en_mag0;
+      en_mag1_e1_q <= en_mag1;
+      en_in0_e1_q  <= en_in0;
+      en_in1_e1_q  <= en_in1;
+      en_hh0_e2_q  <= {8'd0, en_mag0_e1_q[15:8]} * {8'd0, en_mag0_e1_q[15:8]};
+      en_hl0_e2_q  <= {8'd0, en_mag0_e1_q[15:8]} * {8'd0, en_mag0_e1_q[7:0]};
+      en_ll0_e2_q  <= {8'd0, en_mag0_e1_q[7:0]} * {8'd0, en_mag0_e1_q[7:0]};
+      en_hh1_e2_q  <= {8'd0, en_mag1_e1_q[15:8]} * {8'd0, en_mag1_e1_q[15:8]};
+      en_hl1_e2_q  <= {8'd0, en_mag1_e1_q[15:8]} * {8'd0, en_mag1_e1_q[7:0]};
+      en_ll1_e2_q  <= {8'd0, en_mag1_e1_q[7:0]} * {8'd0, en_mag1_e1_q[7:0]};
+      en_in0_e2_q  <= en_in0_e1_q;
+      en_in1_e2_q  <= en_in1_e1_q;
+      en_sq0_e3_q  <= en_sq0;
+      en_sq1_e3_q  <= en_sq1;
+      en_in0_e3_q  <= en_in0_e2_q;
+      en_in1_e3_q  <= en_in1_e2_q;
+      en_part_e4_q <= en_part;
+      en_close_q   <= {en_close_q[2:1], tok_close};
+      en_chan_q    <= {en_chan_q[3*BEA_CH_W-1:0], tok_chan};
+      en_bad_q     <= {en_bad_q[3:1], tok_bad};
+      en_ok_q      <= {en_ok_q[2:1], tok_ok};
     end
   end
+
+  // The close and its use are registered at e4 once per band, and the row selects once per
+  // word: the copies are kept apart in synthesis (keep), since they have equal inputs and merged
+  // they would be one flop with the loads of all the bands. The synthesis also reduces the equal
+  // bits of a kept multi-bit register to one, so each copy is a one-bit always block.
+  generate
+    for (band = 0; band < EN_NB; band = band + 1) begin : g_close
+      (* keep *)
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          en_close_e4_q[band] <= 1'b0;
+        end else begin
+          en_close_e4_q[band] <= en_close_q[3];
+        end
+      end
+      (* keep *)
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          en_use_e4_q[band] <= 1'b0;
+        end else begin
+          en_use_e4_q[band] <= en_close_q[3] && en_ok_q[3];
+        end
+      end
+    end
+  endgenerate
 
   // ---------------------------------------------------------------- e5: band sums
   // The sums restart from zero after a close; a close delivers them with its own pair added.
@@ -174,8 +195,8 @@ module bea_energy (
         end else begin
           en_acc_q[band*BEA_E_W+:BEA_E_W] <= en_close_e4_q[band] ? {BEA_E_W{1'b0}}
               : en_sum[band*BEA_E_W+:BEA_E_W];
-          en_res_energy_q[band*BEA_E_W+:BEA_E_W] <= en_use_e4_q ? en_sum[band*BEA_E_W+:BEA_E_W]
-              : {BEA_E_W{1'b0}};
+          en_res_energy_q[band*BEA_E_W+:BEA_E_W] <= en_use_e4_q[band]
+              ? en_sum[band*BEA_E_W+:BEA_E_W] : {BEA_E_W{1'b0}};
         end
       end
     end
@@ -186,12 +207,15 @@ module bea_energy (
   genvar row;
   generate
     for (row = 0; row < BEA_NRAM_ROWS; row = row + 1) begin : g_row
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          en_res_row_q[row*EN_NB+:EN_NB] <= {EN_NB{1'b0}};
-        end else begin
-          en_res_row_q[row*EN_NB+:EN_NB] <=
-              {EN_NB{en_use_e4_q && (en_chan_q[3*BEA_CH_W+:BEA_CH_W] == row)}};
+      for (band = 0; band < EN_NB; band = band + 1) begin : g_word
+        (* keep *)
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            en_res_row_q[row*EN_NB+band] <= 1'b0;
+          end else begin
+            en_res_row_q[row*EN_NB+band] <=
+                en_use_e4_q[band] && (en_chan_q[3*BEA_CH_W+:BEA_CH_W] == row);
+          end
         end
       end
     end
@@ -203,9 +227,9 @@ module bea_energy (
       en_res_chan_q  <= {BEA_CH_W{1'b0}};
       en_res_bad_q   <= 1'b0;
     end else begin
-      en_res_valid_q <= en_use_e4_q;
-      en_res_chan_q  <= en_use_e4_q ? en_chan_q[3*BEA_CH_W+:BEA_CH_W] : {BEA_CH_W{1'b0}};
-      en_res_bad_q   <= en_use_e4_q && en_bad_q[4];
+      en_res_valid_q <= en_use_e4_q[0];
+      en_res_chan_q  <= en_use_e4_q[0] ? en_chan_q[3*BEA_CH_W+:BEA_CH_W] : {BEA_CH_W{1'b0}};
+      en_res_bad_q   <= en_use_e4_q[0] && en_bad_q[4];
     end
   end
 

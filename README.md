@@ -302,9 +302,9 @@ What runs and passes, each with the make target that shows it:
 |---|---|---|---|
 | decision latency, every processed spectrum (805 top-level, 64 system) | 9 cycles after the last bin on the stream, 10 after the B handshake on the tap | fixed, as specified | `make bea-tests` |
 | tap throughput, back-to-back 16-beat bursts of all eight channels | 96 bursts, 1,536 beats, each burst's 16 beats on consecutive cycles (two bins per cycle), energies exact | none lost | `make bea-tests` |
-| Yosys generic cells, `bea_top` flat | 116,767 | reported | `make elab` |
-| cells after the flow's synthesis | 244,290, of them 133,193 buffers, 22,491 flops, 2.98 mm2 | reported | `make bea-synth` |
-| worst setup slack at 80 MHz, slow corner, before placement, data pins | +0.865 ns | >= 0 | `make bea-sta` |
+| Yosys generic cells, `bea_top` flat | 117,302 | reported | `make elab` |
+| cells after the flow's synthesis | 244,145, of them 133,176 buffers, 22,703 flops, 3.01 mm2 | reported | `make bea-synth` |
+| worst setup slack at 80 MHz, slow corner, before placement, data pins | +2.050 ns | >= 0 | `make bea-sta` |
 | RTL line / branch coverage over `rtl/bea/*.v` (no exclusions) | 98.3 % / 98.7 %: 57 of 58 lines, 156 of 158 branches; 18 of 18 cover points | 90 % | `make coverage` |
 | proofs (level hysteresis and debounce, the tap never loses a beat, APB rules), each with its SVA twin | 3 of 3 | key properties | `make formal` |
 | one-line RTL mutants (5 control, 5 datapath) | 9 killed, 1 proved equivalent | survivors <= 2 waived | `make mutants` |
@@ -455,12 +455,13 @@ Each line: what, and why.
   with ideal clocks, their port paths miss hold at the fast corner by up to 0.229 ns from the
   inputs and 0.470 ns to the outputs (`make env-sta`, `bea-sta`, `lsc-sta`), which only a
   layout's hold repair can show closed.
-  The alarm's slack before placement varied from +0.29 to +0.97 ns between syntheses of
-  nearly the same RTL (+0.865 ns on the current RTL); the demodulator's critical paths carry
+  The alarm's slack before placement is +2.050 ns; its worst paths start at the two token
+  channel flops, each with 161 loads and no buffer (the synthesis buffers no flop output), while
+  its storage selects drive one word or column each; the demodulator's critical paths carry
   about 3 ns of fan-out buffering.
   Both synthesized counts are dominated by the buffers that the flow's mapping script puts on
   every net of fan-out above about three, here mostly the wide flop-storage read ports (the
-  alarm: 133,193 of 244,290 cells, 2.98 mm2).
+  alarm: 133,176 of 244,145 cells, 3.01 mm2).
 - Timestamp unit (prefix `tsu_`: a 64-bit local time advanced by a fractional addend and
   disciplined to the fieldbus sync, frame tick generation, event latches): not built; it is
   planned after the band-energy alarm and the lockstep comparator, and no RTL, specification
