@@ -240,28 +240,24 @@ equivalent by ``tests/mutants/eqy/BD04.sh``.
 On the RTL of the revised specification (decoded storage selects, one APB wait state, OR-merged
 frame results), in Verilator 5.052 and Icarus 13:
 
-* On the tap with its single outstanding-burst flag: ``make bea-model-test`` (33 tests),
-  ``make bea-top-tests`` (14 top tests in Verilator and 2 in Icarus with identical records;
-  900 Verilator decisions, each 9 or 10 edges after its spectrum's end), the unit tests of
-  every unit on seeds 1 and 2 and both system tests pass. ``tap_cut`` fails on the tap that
-  counted outstanding bursts: the cut burst is decided, bad, at the next burst's B, and no
-  later burst is decided (lat_tap_n 1, decisions 2).
-* ``make bea-tests``: model suite (16 tests); unit tests of every unit on seeds 1 and 2, all
-  passing (``bea_avg_clr`` failed on an earlier RTL, which dropped a MAXCLR written at U - 1
-  when the spectrum at U took an earlier clear of the band; fixed in the RTL); 13 top tests in
-  Verilator and 2 in Icarus with identical records; both system tests.
+* ``make bea-tests`` on the present RTL (one outstanding-burst flag in the tap, storage selects
+  one flop per word): model suite (34 tests); unit tests of every unit on seeds 1 and 2; 14 top
+  tests in Verilator and 3 in Icarus (``thr_edges``, ``stream_bad``, ``tap_cut``) with
+  identical records; the three system tests. ``tap_cut`` and ``sys_eng_reset`` fail on the tap
+  that counted outstanding bursts: the cut burst is decided, bad, at the next burst's B, and no
+  later burst is decided (``tap_cut``: lat_tap_n 1, decisions 2).
+* ``bea_avg_clr`` failed on an earlier RTL, which dropped a MAXCLR written at U - 1 when the
+  spectrum at U took an earlier clear of the band; fixed in the RTL.
 * Decision latency, measured on the design for every processed spectrum of every top and
-  system run (805 top, 64 system decisions): 9 edges after the last bin on the stream, 10
+  system run (909 top, 107 system decisions): 9 edges after the last bin on the stream, 10
   edges after the B handshake on the tap, no other value.
 * Tap throughput (``tap_b2b``): 96 bursts of all eight channels back to back, every ready high
   and B at once, 1,536 W beats, 16 on consecutive cycles in every burst (two bins per cycle),
   88 beats per 100 cycles over the run (16 beats per AW, 16 W, B), every burst decided with
   exact energies: no beat lost.
-* ``make coverage-bea``, on the tap before its single outstanding-burst flag: line 57/58
-  (98.3 %), branch 156/158 (98.7 %) of ``rtl/bea/*.v``, no exclusion; the three points missed
-  were CNT.BAD counting at the edge of its clearing write, CNT.BAD saturation and the
-  saturation of the outstanding-burst count the flag replaced. Cover points 18/18. Not rerun
-  on the present tap.
+* ``make coverage-bea``: line 60/61 (98.4 %), branch 167/168 (99.4 %) of ``rtl/bea/*.v``, no
+  exclusion; the two points missed are CNT.BAD counting at the edge of its clearing write and
+  CNT.BAD saturation (``bea_regs``). Cover points 19/19.
 * Proofs: ``formal-bea_tap``, ``formal-bea_level``, ``formal-bea_regs`` PASS (k-induction);
   their twins ``unit-bea_formal_sva_axitap``, ``_level``, ``_regs`` pass on seeds 1 and 2 (and
   were seen to fire on planted faults in a scratch copy).

@@ -77,8 +77,8 @@ module bea_avg_equiv (
   // lemmas: every other register agrees; the difference register agrees from the first edge
   // out of reset on (it is loaded every cycle)
   l_state :
-  assert property (@(posedge clk) {u_gold.avg_bad_a1_q, u_gold.avg_chan_a1_q, u_gold.avg_clr_a1_q, u_gold.avg_clr_q, u_gold.avg_e_a1_q, u_gold.avg_max_a1_q, u_gold.avg_old_a1_q, u_gold.avg_out_bad_q, u_gold.avg_out_chan_q, u_gold.avg_out_row_q, u_gold.avg_out_valid_q, u_gold.avg_primed_a1_q, u_gold.avg_primed_q, u_gold.avg_shift_a1_q, u_gold.avg_valid_a1_q, u_gold.avg_wr_good_q, u_gold.avg_wr_row_q} ==
-      {u_mut.avg_bad_a1_q, u_mut.avg_chan_a1_q, u_mut.avg_clr_a1_q, u_mut.avg_clr_q, u_mut.avg_e_a1_q, u_mut.avg_max_a1_q, u_mut.avg_old_a1_q, u_mut.avg_out_bad_q, u_mut.avg_out_chan_q, u_mut.avg_out_row_q, u_mut.avg_out_valid_q, u_mut.avg_primed_a1_q, u_mut.avg_primed_q, u_mut.avg_shift_a1_q, u_mut.avg_valid_a1_q, u_mut.avg_wr_good_q, u_mut.avg_wr_row_q});
+  assert property (@(posedge clk) {u_gold.avg_bad_a1_q, u_gold.avg_chan_a1_q, u_gold.avg_clr_a1_q, u_gold.avg_clr_q, u_gold.avg_e_a1_q, u_gold.avg_max_a1_q, u_gold.avg_old_a1_q, u_gold.avg_out_bad_q, u_gold.avg_out_chan_q, u_gold.avg_out_row_q, u_gold.avg_out_valid_q, u_gold.avg_primed_a1_q, u_gold.avg_primed_q, u_gold.avg_shift_a1_q, u_gold.avg_valid_a1_q, u_gold.avg_wr_sel_q} ==
+      {u_mut.avg_bad_a1_q, u_mut.avg_chan_a1_q, u_mut.avg_clr_a1_q, u_mut.avg_clr_q, u_mut.avg_e_a1_q, u_mut.avg_max_a1_q, u_mut.avg_old_a1_q, u_mut.avg_out_bad_q, u_mut.avg_out_chan_q, u_mut.avg_out_row_q, u_mut.avg_out_valid_q, u_mut.avg_primed_a1_q, u_mut.avg_primed_q, u_mut.avg_shift_a1_q, u_mut.avg_valid_a1_q, u_mut.avg_wr_sel_q});
   l_diff :
   assert property (@(posedge clk) !rst_n || !past_rst_n || u_gold.avg_diff_a1_q == u_mut.avg_diff_a1_q);
   l_out :

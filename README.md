@@ -303,12 +303,12 @@ What runs and passes, each with the make target that shows it:
 
 | figure | measured | target | make target |
 |---|---|---|---|
-| decision latency, every processed spectrum (805 top-level, 64 system) | 9 cycles after the last bin on the stream, 10 after the B handshake on the tap | fixed, as specified | `make bea-tests` |
+| decision latency, every processed spectrum (909 top-level, 107 system) | 9 cycles after the last bin on the stream, 10 after the B handshake on the tap | fixed, as specified | `make bea-tests` |
 | tap throughput, back-to-back 16-beat bursts of all eight channels | 96 bursts, 1,536 beats, each burst's 16 beats on consecutive cycles (two bins per cycle), energies exact | none lost | `make bea-tests` |
 | Yosys generic cells, `bea_top` flat | 117,302 | reported | `make elab` |
 | cells after the flow's synthesis | 244,145, of them 133,176 buffers, 22,703 flops, 3.01 mm2 | reported | `make bea-synth` |
 | worst setup slack at 80 MHz, slow corner, before placement, data pins | +2.050 ns | >= 0 | `make bea-sta` |
-| RTL line / branch coverage over `rtl/bea/*.v` (no exclusions) | 98.3 % / 98.7 %: 57 of 58 lines, 156 of 158 branches; 18 of 18 cover points | 90 % | `make coverage` |
+| RTL line / branch coverage over `rtl/bea/*.v` (no exclusions) | 98.4 % / 99.4 %: 60 of 61 lines, 167 of 168 branches; 19 of 19 cover points | 90 % | `make coverage` |
 | proofs (level hysteresis and debounce, the tap never loses a beat, APB rules), each with its SVA twin | 3 of 3 | key properties | `make formal` |
 | one-line RTL mutants (5 control, 5 datapath) | 9 killed, 1 proved equivalent | survivors <= 2 waived | `make mutants` |
 
