@@ -465,6 +465,9 @@ Each line: what, and why.
   Both synthesized counts are dominated by the buffers that the flow's mapping script puts on
   every net of fan-out above about three, here mostly the wide flop-storage read ports (the
   alarm: 133,176 of 244,145 cells, 3.01 mm2).
+- The elaboration scripts (`flow/elab.tcl` and each block's) write their reports to
+  `build/elab` whatever `BUILD` is set to, so `make BUILD=<dir> elab` reports outside `<dir>`;
+  CI uses the default `build`.
 - Timestamp unit (prefix `tsu_`: a 64-bit local time advanced by a fractional addend and
   disciplined to the fieldbus sync, frame tick generation, event latches): not built; it is
   planned after the band-energy alarm and the lockstep comparator, and no RTL, specification
