@@ -344,11 +344,10 @@ CI (`.ci/run`) runs `make lint test elab coverage formal mutants`.
 
 Each line: what, and why.
 
-- CI takes longer than the half hour it aims at: `.ci/run` from a fresh clone with an empty
-  HOME ran 37 minutes on 8 cores alone (about 13 for `make test`, 15 for `make coverage`, 5
-  for `make mutants`); its last run, beside a layout on the same cores, took 116 minutes and
-  closed with 1,413 passed and 0 failed. The six targets run one after the other and most
-  blocks' seeded runs use two to four jobs each.
+- CI takes longer than the half hour it aims at: its last run, `.ci/run` from a fresh clone
+  with an empty HOME on 8 cores with nothing else running, took 64 minutes and closed with
+  1,435 passed and 0 failed. The six targets run one after the other and most blocks' seeded
+  runs use two to four jobs each.
 - Mutant C05 (`tests/mutants/mutants.tsv`) is waived: setting the loop-valid bit on a start
   pulse cannot change any program the loader accepts, since every accepted loop ends before END.
 - A slave that never sends the remaining beats of a read burst it has not ended (no RLAST,
