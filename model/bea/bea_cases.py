@@ -198,6 +198,14 @@ def base_setup(ops, irq=0x0FFFFFFF):
     ops.write(d.A_IRQ_EN, irq)
 
 
+def tap_slots(ops, base, stride):
+    """The tap's slot settings for all eight channels (section 4.4)."""
+    ops.tap_base, ops.tap_stride = base, stride
+    ops.write(d.A_TAP_BASE, ops.tap_base)
+    ops.write(d.A_TAP_STRIDE, ops.tap_stride)
+    ops.write(d.A_TAP_CHANS, 8)
+
+
 def recipe_thr_edges(ops):
     """Thresholds exactly at set and clear and one below (section 5.3), averaging off."""
     base_setup(ops)
@@ -234,10 +242,7 @@ def recipe_debounce(ops):
     """Debounce runs broken one frame short; bad spectra inside runs (stream bad flag,
     protocol error, tap error) neither count nor break a run."""
     base_setup(ops)
-    ops.tap_base, ops.tap_stride = 0x20000, 0x40
-    ops.write(d.A_TAP_BASE, ops.tap_base)
-    ops.write(d.A_TAP_STRIDE, ops.tap_stride)
-    ops.write(d.A_TAP_CHANS, 8)
+    tap_slots(ops, 0x20000, 0x40)
     hi_val, lo_val = 20000, 100
     for chan in (0, 1):
         ops.band(chan, 0, 0, 31, w=(4, 3), a=(5, 2))
@@ -296,10 +301,7 @@ def recipe_overlap(ops):
 def recipe_full_scale(ops):
     """-32768 in every bin (E = 2^35, exactly 16 x 2^31) on the stream and the tap."""
     base_setup(ops)
-    ops.tap_base, ops.tap_stride = 0xFFFFFF00, 0x40  # slots wrap past 2^32
-    ops.write(d.A_TAP_BASE, ops.tap_base)
-    ops.write(d.A_TAP_STRIDE, ops.tap_stride)
-    ops.write(d.A_TAP_CHANS, 8)
+    tap_slots(ops, 0xFFFFFF00, 0x40)  # slots wrap past 2^32
     for chan in range(8):
         ops.band(chan, 0, 0, 31, avg_a=3)
         ops.band(chan, 1, 0, 30)
@@ -331,10 +333,7 @@ def recipe_tap_b2b(ops):
     """Back-to-back 16-beat bursts of all eight channels, all ready, B at once: one beat per
     cycle through the tap with no loss (section 4.4)."""
     base_setup(ops)
-    ops.tap_base, ops.tap_stride = 0x00020000, 0x440
-    ops.write(d.A_TAP_BASE, ops.tap_base)
-    ops.write(d.A_TAP_STRIDE, ops.tap_stride)
-    ops.write(d.A_TAP_CHANS, 8)
+    tap_slots(ops, 0x00020000, 0x440)
     for chan in range(8):
         ops.random_band_setup(chan)
         ops.watch_channel(chan)
@@ -419,10 +418,7 @@ def recipe_tap_cut(ops):
     with random bus timing (W beats with the AW in two rounds), AWs opening in the cycle of a
     B (overlaps not tracked) and reads of ENERGY, AVG, MAX, TAP_CNT and STATUS."""
     base_setup(ops)
-    ops.tap_base, ops.tap_stride = 0x00050000, 0x40
-    ops.write(d.A_TAP_BASE, ops.tap_base)
-    ops.write(d.A_TAP_STRIDE, ops.tap_stride)
-    ops.write(d.A_TAP_CHANS, 8)
+    tap_slots(ops, 0x00050000, 0x40)
     for chan in range(8):
         ops.random_band_setup(chan)
         ops.watch_channel(chan)
@@ -664,10 +660,7 @@ def recipe_reset_mid(ops):
     rng = ops.rng
     for rnd in range(4):
         base_setup(ops)
-        ops.tap_base, ops.tap_stride = 0x8000, 0x40
-        ops.write(d.A_TAP_BASE, ops.tap_base)
-        ops.write(d.A_TAP_STRIDE, ops.tap_stride)
-        ops.write(d.A_TAP_CHANS, 8)
+        tap_slots(ops, 0x8000, 0x40)
         for chan in range(8):
             if rnd == 0:
                 ops.random_band_setup(chan)
