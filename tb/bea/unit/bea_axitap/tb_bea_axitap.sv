@@ -349,6 +349,29 @@ module tb_bea_axitap;
           ));
   endtask
 
+  // the monitor's counts of a directed item; a count given as -1 is not checked
+  task automatic expect_counts(input string what, input integer closes, input integer toks,
+                               input integer overlaps, input integer strays, input integer outside);
+    check(
+        (closes < 0 || mon_n_close == closes) && (toks < 0 || mon_n_tok == toks)
+          && (overlaps < 0 || mon_n_overlap == overlaps) && (strays < 0 || mon_n_stray == strays)
+          && (outside < 0 || mon_n_outside == outside),
+        $sformatf(
+        "%s: close tok ovl stray out %0d %0d %0d %0d %0d, expected %0d %0d %0d %0d %0d",
+        what,
+        mon_n_close,
+        mon_n_tok,
+        mon_n_overlap,
+        mon_n_stray,
+        mon_n_outside,
+        closes,
+        toks,
+        overlaps,
+        strays,
+        outside
+        ));
+  endtask
+
   // tokens first..first+count-1 are beats idx0.. of channel chan
   task automatic expect_tokens(input integer first, input integer count, input integer chan,
                                input integer idx0, input string what);
@@ -405,12 +428,7 @@ module tb_bea_axitap;
     expect_close(0, o2 + 1, 1, 1'b0, 1'b0, "cut after 16 beats");
     expect_close(1, b2 + 1, 2, 1'b1, 1'b1, "cut after 16 beats");
     expect_close(2, b1 + 1, 3, 1'b0, 1'b1, "cut after 16 beats");
-    check(mon_n_close == 3 && mon_n_overlap == 1 && mon_n_stray == 0, $sformatf(
-          "cut after 16 beats: %0d closes %0d overlaps %0d strays",
-          mon_n_close,
-          mon_n_overlap,
-          mon_n_stray
-          ));
+    expect_counts("cut after 16 beats", 3, -1, 1, 0, -1);
     expect_tokens(0, 16, 1, 0, "cut after 16 beats");
     expect_tokens(16, 16, 2, 0, "cut after 16 beats");
     expect_tokens(32, 16, 3, 0, "cut after 16 beats");
@@ -426,7 +444,7 @@ module tb_bea_axitap;
     expect_close(1, b2 + 1, 4, 1'b1, 1'b1, "cut after 5 beats");
     expect_tokens(0, 5, 3, 0, "cut after 5 beats");
     expect_tokens(5, 16, 4, 0, "cut after 5 beats");
-    check(mon_n_close == 2 && mon_n_tok == 21, "cut after 5 beats: 2 closes, 21 tokens");
+    expect_counts("cut after 5 beats", 2, 21, -1, -1, -1);
 
     // A cut burst already bad from a beat (WLAST on beat 2): its abandoned close says bad.
     mon_clear();
@@ -438,7 +456,7 @@ module tb_bea_axitap;
     m_idle(4);
     expect_close(0, o2 + 1, 5, 1'b1, 1'b0, "cut after an early WLAST");
     expect_close(1, b2 + 1, 6, 1'b1, 1'b1, "cut after an early WLAST");
-    check(mon_n_close == 2 && mon_n_tok == 19, "cut after an early WLAST: 2 closes, 19 tokens");
+    expect_counts("cut after an early WLAST", 2, 19, -1, -1, -1);
 
     // Four bursts in a row that never get their B (each abandoned by the next, each overlap
     // tracked bad), then an answered overlap (bad) and a good burst: the tap never locks up.
@@ -458,8 +476,7 @@ module tb_bea_axitap;
     expect_close(3, o5 + 1, 0, 1'b1, 1'b0, "four cuts");
     expect_close(4, b2 + 1, 1, 1'b1, 1'b1, "four cuts");
     expect_close(5, b1 + 1, 2, 1'b0, 1'b1, "four cuts");
-    check(mon_n_close == 6 && mon_n_overlap == 4, $sformatf(
-          "four cuts: %0d closes %0d overlaps", mon_n_close, mon_n_overlap));
+    expect_counts("four cuts", 6, -1, 4, -1, -1);
     expect_tokens(0, 16, 5, 0, "four cuts");
     expect_tokens(16, 16, 6, 0, "four cuts");
     expect_tokens(32, 3, 7, 0, "four cuts");
@@ -480,12 +497,7 @@ module tb_bea_axitap;
     m_idle(4);
     expect_close(0, o2 + 1, 2, 1'b0, 1'b1, "overlap in a B's cycle");
     expect_close(1, b1 + 1, 4, 1'b0, 1'b1, "overlap in a B's cycle");
-    check(mon_n_close == 2 && mon_n_overlap == 1 && mon_n_stray == 0, $sformatf(
-          "overlap in a B's cycle: %0d closes %0d overlaps %0d strays",
-          mon_n_close,
-          mon_n_overlap,
-          mon_n_stray
-          ));
+    expect_counts("overlap in a B's cycle", 2, -1, 1, 0, -1);
     expect_tokens(0, 16, 2, 0, "overlap in a B's cycle");
     expect_tokens(16, 16, 4, 0, "overlap in a B's cycle");
     check(mon_n_tok == 32, "overlap in a B's cycle: its beats feed nothing");
@@ -508,12 +520,7 @@ module tb_bea_axitap;
     m_cyc(0, 0, 0, 0, 1, b2);
     m_idle(4);
     expect_close(0, o2 + 1, 5, 1'b1, 1'b1, "overlap in a B's cycle with WLAST");
-    check(mon_n_close == 1 && mon_n_tok == 16 && mon_n_stray == 0, $sformatf(
-          "overlap in a B's cycle with WLAST: %0d closes %0d tokens %0d strays",
-          mon_n_close,
-          mon_n_tok,
-          mon_n_stray
-          ));
+    expect_counts("overlap in a B's cycle with WLAST", 1, 16, -1, 0, -1);
     expect_tokens(0, 16, 5, 0, "overlap in a B's cycle with WLAST");
 
     // A W beat in an abandoning overlap's opening cycle: its token rides with the abandoned
@@ -543,8 +550,7 @@ module tb_bea_axitap;
     m_idle(4);
     expect_close(0, o2 + 1, 0, 1'b0, 1'b0, "stray after an abandon");
     expect_close(1, b2 + 1, 1, 1'b1, 1'b1, "stray after an abandon");
-    check(mon_n_close == 2 && mon_n_stray == 1, $sformatf(
-          "stray after an abandon: %0d closes %0d strays", mon_n_close, mon_n_stray));
+    expect_counts("stray after an abandon", 2, -1, -1, 1, -1);
 
     // A cut burst outside every slot: abandoned with no close (its tokens were never made); the
     // overlap is tracked bad.
@@ -553,14 +559,7 @@ module tb_bea_axitap;
     m_burst(3, 16, 1, o2, b2);
     m_idle(4);
     expect_close(0, b2 + 1, 3, 1'b1, 1'b1, "cut outside");
-    check(mon_n_close == 1 && mon_n_outside == 1 && mon_n_overlap == 1 && mon_n_tok == 16,
-          $sformatf(
-          "cut outside: %0d closes %0d outside %0d overlaps %0d tokens",
-          mon_n_close,
-          mon_n_outside,
-          mon_n_overlap,
-          mon_n_tok
-          ));
+    expect_counts("cut outside", 1, 16, 1, -1, 1);
 
     // An open in the cycle of a stray B is tracked (nothing outstanding before the cycle).
     mon_clear();
@@ -570,8 +569,7 @@ module tb_bea_axitap;
     m_cyc(0, 0, 0, 0, 1, b1);
     m_idle(4);
     expect_close(0, b1 + 1, 2, 1'b0, 1'b1, "open with a stray B");
-    check(mon_n_close == 1 && mon_n_stray == 1 && mon_n_tok == 16,
-          "open with a stray B: tracked, one close, one stray");
+    expect_counts("open with a stray B", 1, 16, -1, 1, -1);
 
     // With TAP_EN = 0 the bookkeeping still runs: the abandoned burst closes with ok = 0, the
     // overlap is tracked bad (its close has ok = 0 for TAP_EN), no overlap is counted.
@@ -582,7 +580,7 @@ module tb_bea_axitap;
     m_idle(4);
     expect_close(0, o2 + 1, 4, 1'b0, 1'b0, "abandon with TAP_EN 0");
     expect_close(1, b2 + 1, 5, 1'b1, 1'b0, "abandon with TAP_EN 0");
-    check(mon_n_close == 2 && mon_n_overlap == 0, "abandon with TAP_EN 0: two closes, no flag");
+    expect_counts("abandon with TAP_EN 0", 2, -1, 0, -1, -1);
     regs_tap_en = 1'b1;
     m_idle(2);
     man = 1'b0;
